@@ -50,13 +50,17 @@ lint-slang:
 # Tests
 # -----------------------------------------------------------------------------
 
+# TEST_BUILD gives a separate build folder, so that several test runs can
+# share one checkout
+TEST_BUILD  ?= $(BUILD)/test
+
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(T),--only $(T))
+	python3 scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(T),--only $(T))
 
 # Target-tile throughput and MQ busy figures (outside CI)
 perf:
-	python3 scripts/run_tests.py --list perf.list --timeout 3600
-	@grep -h "PERF " $(BUILD)/test/top/perf_*.log
+	python3 scripts/run_tests.py --list perf.list --timeout 3600 --build $(TEST_BUILD)
+	@grep -h "PERF " $(TEST_BUILD)/top/perf_*.log
 
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis

@@ -101,7 +101,11 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--list", default="tests.list", help="test list file name in each test folder")
+    ap.add_argument("--build", default="", help="build folder (default build/test)")
     opts = ap.parse_args()
+    if opts.build:
+        global BUILD
+        BUILD = pathlib.Path(opts.build).resolve()
     only = [o for o in opts.only.split(",") if o]
     known = read_known()
 
@@ -118,7 +122,7 @@ def main():
     built = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 2)) as pool:
         # The top-level build dominates, so it gets half the cores
-        wide = max(2, (os.cpu_count() or 2) // 2)
+        wide = max(2, opts.jobs // 2)
         futs = {pool.submit(build, d, wide if d.name == "top" else 2): d for d in dirs}
         for fut in concurrent.futures.as_completed(futs):
             ok, log = fut.result()
