@@ -11,7 +11,21 @@ significance, refinement and cleanup passes of a plane run together in three
 pass engines (``hd_bpc_pass``). Each engine scans one stripe column of four
 samples a clock and writes the symbols of that column into its own queue. The
 queues are drained in the serial order, so the stream is the one a serial
-coder produces.
+coder produces. An engine is built from four modules, listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``hd_bpc_pass``
+     - Pass sequencing, window loads and captures, gating, visited-flag writes
+   * - ``hd_bpc_skip``
+     - Summary fetch, group skip vectors and the search for the next group
+   * - ``hd_bpc_column``
+     - Contexts and symbols of one stripe column
+   * - ``hd_bpc_emit``
+     - Symbol emission, pass end symbols and the distortion sum
 
 A coefficient word holds a sign, the ROI flag and an unshifted magnitude. The
 coded magnitude of a sample is the stored magnitude, shifted left by the ROI
@@ -19,7 +33,8 @@ shift s for an ROI sample. Whether a sample was significant before plane p,
 whether it was refined before, and its bit in plane p are all functions of
 this coded magnitude. The engines therefore derive them from the coefficient
 as they read it, and the only coding state kept in memory is the visited flag
-of the current plane, written by the significance pass.
+of the current plane, written by the significance pass. The visited flags sit
+in the coefficient banks next to the coefficients they belong to.
 
 The block is coded in the following steps.
 
@@ -31,8 +46,8 @@ The block is coded in the following steps.
    ``zero_planes_valid`` pulse at least a clock before the first symbol.
 3. The cleanup engine codes the top plane alone. Every later plane starts all
    three engines.
-4. After the last pass end the coder sends ``SYM_BLOCK_END``, returns to idle
-   and clears its visited flags while the next block is filled.
+4. After the last pass end the coder sends ``SYM_BLOCK_END`` and returns to
+   idle, and the next block may be filled at once.
 
 2. Ports
 ========
@@ -61,8 +76,8 @@ The ports of ``hd_bpc`` are listed below. Widths come from ``hd_pkg``.
        never read.
    * - ``start_valid``, ``start_ready``, ``blk``
      - in, out, in
-     - Block start after the fill. ``start_ready`` rises once the visited
-       flags are cleared.
+     - Block start after the fill. ``start_ready`` is high while the coder
+       is idle.
    * - ``sym``
      - out
      - ``hd_sym_if`` source to ``hd_mq``
@@ -103,13 +118,12 @@ The memories of one coder are listed below for the default build.
      - Organization
      - Wrapper
    * - Coefficient banks
-     - 8 banks of 128 words of 128 bits (four coefficients of a row)
+     - 8 banks of 128 words of 138 bits (four coefficients of a row, their
+       four visited flags and a plane tag)
      - ``hd_ram_1p``
-   * - Visited flags
-     - 8 banks of 128 words of 10 bits (four flags and a plane tag)
-     - ``hd_ram_2p``
    * - Stripe summary
-     - 16 words of 192 bits (largest and smallest count of 16 groups)
+     - 16 words of 192 bits (largest and smallest count of 16 groups), in
+       flops
      - ``hd_ram_2p``
 
 A fill beat ``a`` is stored in bank ``(a[2:0] + a[5:3] + a[8:6] + a[9]) mod 8``
@@ -120,14 +134,27 @@ visited flags in one clock. The six rows that a pass reads for a group (the
 stripe, the row above and the row below) are in different banks in 436 of the
 496 possible windows. A window with two rows in one bank takes a second clock.
 
-A visited-flag word carries the number of the plane that wrote it. A reader
-takes a flag only when the tag matches its own plane, so columns that the
-significance pass skipped read as unvisited without being written. The first
-write of a group in a stripe writes all four flags of the word, and later
-writes of the same group set one flag. After a block, the words it could have
-written are cleared to an unused tag while the next block is filled. This
-takes one clock for every eight beats of the block area (128 clocks for a 64 x
-64 block), and after reset or ``flush`` every word is cleared.
+The visited flags of a word carry the number of the plane that wrote them. A
+reader takes a flag only when the tag matches its own plane, so columns that
+the significance pass skipped read as unvisited without being written. The
+first write of a group in a stripe writes all four flags and the tag, and
+later writes of the same group set one flag, both through the bit mask of the
+bank. A fill beat writes the whole word with an unused tag, so the flags of a
+new block need no clearing, after a block, a reset or a ``flush`` alike.
+
+A visited-flag write of the significance pass takes its bank for one clock,
+and no read of that bank is granted in that clock. The four writes of a
+column always go to four different banks. A read that waits sees the written
+flags, which are never older than the gating rules below require.
+
+The banks return coefficient words, and each of the 32 words is decoded once
+into the sample fields that the engines use (significance before the plane,
+the bit of the plane, refinement, sign and the distortion index), with the
+plane masks of the plane last started. Every engine that reads is in that
+plane, because a plane starts only after the passes of the plane before have
+made their last reads (section 5). The checker asserts both rules. The
+stripe summary is collected over the groups of a stripe and written as one
+word, so it needs no write mask.
 
 Each pass engine reads whole groups (four columns, six rows) and keeps three
 decoded groups in its window: the group before the current one, the current
@@ -187,9 +214,11 @@ to c + 1. The distances below follow from which state each pass reads.
 * The significance pass of plane p reads only the coefficients and its own
   visited flags of plane p. The state that the cleanup pass of plane p + 1
   leaves behind is the significance before plane p, which is derived from the
-  coefficient. A plane starts when the cleanup pass of the plane before has
-  scanned its last column, so the visited flags of the old plane are no
-  longer read when the new plane writes its own.
+  coefficient. A plane starts when the refinement and cleanup passes of the
+  plane before have both scanned their last column, so the visited flags of
+  the old plane are no longer read when the new plane writes its own. The
+  refinement pass is included because it can still read groups of the last
+  stripe that the cleanup pass skips, and the banks decode for one plane.
 * The refinement pass at (s, c) needs the final visited flags of the stripe
   below up to column c + 1, that is the significance pass past (s + 1, c + 1).
   This is the lag of one stripe plus two columns.
@@ -219,7 +248,7 @@ position is reached when every column before it has been written.
 
 The position of the significance pass is published one clock after the column
 is coded, which is the clock in which its visited-flag writes reach the
-memory. A read issued after that clock returns the written flags. A column is
+banks. A read issued after that clock returns the written flags. A column is
 coded only after the groups holding its neighbours were read, so the
 refinement and cleanup passes code column c of stripe s only when the
 significance pass has passed column c + 1 of stripe s + 1. The checker
@@ -279,7 +308,10 @@ cleanup pass. The next such column is found while the current one is coded, so
 a column without one costs nothing, except that a group entered after a
 search takes a clock to reach its first such column. A search for the next group costs one clock,
 except that the next group in order is entered without one once the fourth
-column of a group has been coded. Each stripe adds about three clocks for its first window load.
+column of a group has been coded. After the last column of the last group of
+a stripe the engine enters the next stripe in the same clock, without a
+search clock. Each stripe still adds about three clocks for its first window
+load, which is what limits blocks four and eight columns wide (section 10).
 
 For a 64 x 64 block whose only non-zero sample is one bright pixel, the
 cleanup pass visits every column, and the other passes cost a few clocks a
@@ -338,12 +370,16 @@ to 64 samples on each side, with 4 x 4 to 64 x 64 areas, every band, Mb from
 the default one, one with ``QUEUE_DEPTH`` of 1, and one with ``CB_MAX_LOG2``
 of 4. Blocks are also abandoned by ``flush`` or reset in mid-block, and the
 next fill starts in the first clock after. The checkers bound into the design
-assert the stream handshakes, the zero bit-plane order and the lag of every
-coded column.
+assert the stream handshakes, the zero bit-plane order, the lag of every
+coded column, that no bank is read in a clock in which it is written, and
+that every engine that reads is in the plane last started.
 
 The measured figures are listed below. They come from the tests
-``bpc_dense_s10`` and ``bpc_bright_s9`` of ``python3 scripts/run_tests.py
---only bpc``, with ``sym`` always ready.
+``bpc_dense_s10``, ``bpc_bright_s9`` and ``bpc_width_s12`` of ``make test
+T=bpc``, with ``sym`` always ready. The width test codes two dense 12-bit
+blocks 64 rows high for each width and prints symbols a clock by width. It
+checks the symbol stream only, because no throughput figure for narrow
+blocks is specified.
 
 .. list-table::
    :header-rows: 1
@@ -353,9 +389,61 @@ The measured figures are listed below. They come from the tests
    * - Dense 12-bit noise, 64 x 64, three blocks
      - 0.96 symbols a clock
    * - One bright pixel, 64 x 64, 12 planes
-     - 1,182 to 1,187 clocks a plane, bound 1,216
+     - 1,154 to 1,174 clocks a plane, bound 1,216
 
-The longest path of a pass engine after a plain Yosys mapping to two-input
-gates is 45 gates, in the distortion accumulator. The column logic of the
-significance pass, the deepest of the three, is 32 gates. Synthesis of the
-whole coder with the PDK, timing and gate-level simulation have not been run.
+The width test gives the figures below, for blocks 64 rows high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block width
+     - Symbols a clock
+   * - 4
+     - 0.85
+   * - 8
+     - 0.90
+   * - 16
+     - 0.93
+   * - 32
+     - 0.96
+   * - 64
+     - 0.96
+
+A narrow block loses about three clocks in every stripe of every pass to
+the first window load of the stripe, and a group search. Loading the first
+group of the next stripe while the last column of a stripe is coded would
+remove most of this and has not been built.
+
+Gate-level simulation has not been run. Area and timing are given in
+section 11.
+
+11. Area and Timing
+===================
+
+The coder was synthesized inside one lane by ``syn/synth.sh lane`` (the run
+that ``make synth`` makes for every unit), and again with the hierarchy kept
+so that each sub-unit is counted on its own. Cell counts are standard cells
+including flops, with the SRAM macros left out. The figures are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Flops
+   * - Pass engines, each with its skip and emit modules
+     - 1,320 to 1,444
+   * - Stripe summary
+     - 3,264
+   * - Symbol queues, three
+     - 294
+   * - Bank decode, arbiter, summary scan and drain
+     - 515
+
+The whole lane with this coder and the other lane units unchanged
+synthesizes to 108,421 cells and 15,407 flops in ``syn/synth.sh lane``,
+against a budget of 60,000 cells a lane, so the budget is not met. The
+worst setup path at 64 MHz and the slow corner fails by 0.44 ns (hold by
+0.92 ns before placement). It runs from a coefficient bank (5.2 ns clock to
+output) through the summary scan, whose level thermometers are a chain of
+OR gates, into the register of the top plane. A register stage between the
+bank and the level logic of the scan would remove it and has not been built.

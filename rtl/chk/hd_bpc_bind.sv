@@ -21,7 +21,11 @@ bind hd_bpc hd_bpc_chk u_hd_bpc_chk (
     .eta_we           (eta_we[hd_pkg::PASS_SIG]),
     .eta_bank         (eta_bank[hd_pkg::PASS_SIG]),
     .rd_req           (rd_req),
-    .rd_grant         (rd_grant)
+    .rd_grant         (rd_grant),
+    .progress         (progress),
+    .next_plane       (next_plane),
+    .bank_write       (bank_write),
+    .bank_read        (bank_read)
 );
 
 bind hd_bpc_pass hd_bpc_pass_chk #(

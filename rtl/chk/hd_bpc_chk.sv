@@ -7,24 +7,28 @@ module hd_bpc_chk
   import hd_pkg::*;
   import hd_bpc_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         flush,
-    input logic                         idle,
-    input logic                         fill_valid,
-    input logic                         start_valid,
-    input logic                         start_ready,
-    input logic                         sym_valid,
-    input logic                         sym_ready,
-    input hd_sym_t                      sym,
-    input logic                         dist_valid,
-    input logic                         dist_ready,
-    input hd_dist_t                     dist_data,
-    input logic                         zero_planes_valid,
-    input logic     [3:0]               eta_we,
-    input logic     [3:0][  BANK_W-1:0] eta_bank,
-    input logic     [2:0][WIN_ROWS-1:0] rd_req,
-    input logic     [2:0][WIN_ROWS-1:0] rd_grant
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         flush,
+    input logic                                         idle,
+    input logic                                         fill_valid,
+    input logic                                         start_valid,
+    input logic                                         start_ready,
+    input logic                                         sym_valid,
+    input logic                                         sym_ready,
+    input hd_sym_t                                      sym,
+    input logic                                         dist_valid,
+    input logic                                         dist_ready,
+    input hd_dist_t                                     dist_data,
+    input logic                                         zero_planes_valid,
+    input logic             [        3:0]               eta_we,
+    input logic             [        3:0][  BANK_W-1:0] eta_bank,
+    input logic             [        2:0][WIN_ROWS-1:0] rd_req,
+    input logic             [        2:0][WIN_ROWS-1:0] rd_grant,
+    input hd_bpc_progress_t [        2:0]               progress,
+    input logic             [PLANE_W-1:0]               next_plane,
+    input logic             [  BANKS-1:0]               bank_write,
+    input logic             [  BANKS-1:0]               bank_read
 );
 
   default clocking cb @(posedge clk);
@@ -92,5 +96,14 @@ module hd_bpc_chk
 
   a_grant_requested :
   assert property ((rd_grant & ~rd_req) == '0);
+
+  // samples are decoded at the banks with the masks of the plane last started
+  for (genvar e = 0; e < 3; e++) begin : g_read_plane
+    a_read_in_plane :
+    assert property (rd_req[e] != '0 |-> progress[e].plane == next_plane);
+  end
+
+  a_write_no_read :
+  assert property ((bank_write & bank_read) == '0);
 
 endmodule

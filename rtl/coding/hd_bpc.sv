@@ -74,57 +74,59 @@ module hd_bpc
   logic       [PLANE_W-1:0] planes;
   logic       [PLANE_W-1:0] top;
   logic                     block_start;
-  logic       [ENTRY_W-1:0] clear_entry;
-  logic       [ENTRY_W-1:0] clear_last;
-  logic                     clear_done;
 
   assign idle        = (state == BLK_IDLE);
-  assign start_ready = (state == BLK_IDLE) && clear_done;
+  assign start_ready = (state == BLK_IDLE);
   assign block_start = start_valid && start_ready;
 
   // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
 
-  logic [BANKS-1:0]                 coef_en;
-  logic [BANKS-1:0]                 coef_we;
-  logic [BANKS-1:0][   ENTRY_W-1:0] coef_addr;
+  // Each bank word holds four coefficients of a row and their visited
+  // flags with the plane tag. A fill writes the tag as unused, so the flags of
+  // a new block need no clearing.
+  localparam int unsigned WORD_W = AXI_DATA_W + ETA_W;
+
+  logic [BANKS-1:0]                 bank_en;
+  logic [BANKS-1:0]                 bank_we;
+  logic [BANKS-1:0][   ENTRY_W-1:0] bank_addr;
+  logic [BANKS-1:0][    WORD_W-1:0] bank_wdata;
+  logic [BANKS-1:0][    WORD_W-1:0] bank_wmask;
+  logic [BANKS-1:0][    WORD_W-1:0] bank_rdata;
   logic [BANKS-1:0][AXI_DATA_W-1:0] coef_rdata;
-  logic [BANKS-1:0]                 eta_rd_en;
-  logic [BANKS-1:0][   ENTRY_W-1:0] eta_rd_addr;
   logic [BANKS-1:0][     ETA_W-1:0] eta_rdata;
-  logic [BANKS-1:0]                 eta_wr_en;
-  logic [BANKS-1:0][   ENTRY_W-1:0] eta_wr_addr;
-  logic [BANKS-1:0][     ETA_W-1:0] eta_wr_data;
-  logic [BANKS-1:0][     ETA_W-1:0] eta_wr_mask;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     hd_ram_1p #(
-        .WIDTH(AXI_DATA_W),
+        .WIDTH(WORD_W),
         .DEPTH(ENTRIES)
     ) u_coef (
         .clk  (clk),
-        .en   (coef_en[b]),
-        .we   (coef_we[b]),
-        .addr (coef_addr[b]),
-        .wdata(fill_data),
-        .wmask('1),
-        .rdata(coef_rdata[b])
+        .en   (bank_en[b]),
+        .we   (bank_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(bank_wdata[b]),
+        .wmask(bank_wmask[b]),
+        .rdata(bank_rdata[b])
     );
 
-    hd_ram_2p #(
-        .WIDTH(ETA_W),
-        .DEPTH(ENTRIES)
-    ) u_eta (
-        .clk    (clk),
-        .rd_en  (eta_rd_en[b]),
-        .rd_addr(eta_rd_addr[b]),
-        .rd_data(eta_rdata[b]),
-        .wr_en  (eta_wr_en[b]),
-        .wr_addr(eta_wr_addr[b]),
-        .wr_data(eta_wr_data[b]),
-        .wr_mask(eta_wr_mask[b])
-    );
+    assign coef_rdata[b] = bank_rdata[b][AXI_DATA_W-1:0];
+    assign eta_rdata[b]  = bank_rdata[b][AXI_DATA_W+:ETA_W];
+  end
+
+  // Samples are decoded once at the banks for every engine. Every engine that
+  // reads is in the plane last started, because a plane starts only after the
+  // passes of the plane before have made their last reads.
+  hd_bpc_masks_t                   masks;
+  hd_bpc_sample_t [BANKS-1:0][3:0] bank_samples;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int j = 0; j < 4; j++) begin
+        bank_samples[b][j] = decode(coef_rdata[b][32*j+:32], 1'b1, masks);
+      end
+    end
   end
 
   logic                            sum_rd_en;
@@ -211,7 +213,7 @@ module hd_bpc
         .rd_bank    (rd_bank[e]),
         .rd_entry   (rd_entry[e]),
         .rd_grant   (rd_grant[e]),
-        .coef_data  (coef_rdata),
+        .sample_data(bank_samples),
         .eta_data   (eta_rdata),
         .eta_we     (eta_we[e]),
         .eta_bank   (eta_bank[e]),
@@ -254,6 +256,7 @@ module hd_bpc
   localparam int unsigned REQUESTS = PASSES * WIN_ROWS;
 
   logic [      1:0]              rotate;
+  logic [BANKS-1:0]              bank_write;
   logic [BANKS-1:0]              bank_read;
   logic [BANKS-1:0][ENTRY_W-1:0] bank_entry;
 
@@ -269,7 +272,7 @@ module hd_bpc
       logic [2*REQUESTS-1:0] winner;
       for (int e = 0; e < PASSES; e++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
-          wanted[e*WIN_ROWS+r] = rd_req[e][r] && (rd_bank[e][r] == BANK_W'(b));
+          wanted[e*WIN_ROWS+r] = rd_req[e][r] && (rd_bank[e][r] == BANK_W'(b)) && !bank_write[b];
         end
       end
       doubled = {wanted, wanted};
@@ -361,16 +364,27 @@ module hd_bpc
     end
   end
 
+  // The groups of a stripe are collected and written as one word, so the
+  // summary memory needs no write mask.
+  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_line;
+  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_line_next;
+
   always_comb begin
-    sum_wr_en   = scan_take;
-    sum_wr_addr = STRIPE_IDX_W'(scan_stripe_q);
-    sum_wr_data = '0;
-    sum_wr_mask = '0;
+    sum_line_next = (scan_group_q == '0) ? '0 : sum_line;
     for (int g = 0; g < GROUPS_MAX; g++) begin
       if (8'(g) == scan_group_q) begin
-        sum_wr_data[g*SUMMARY_W+:SUMMARY_W] = {scan_max, scan_min};
-        sum_wr_mask[g*SUMMARY_W+:SUMMARY_W] = '1;
+        sum_line_next[g*SUMMARY_W+:SUMMARY_W] = {scan_max, scan_min};
       end
+    end
+    sum_wr_en   = scan_take && (scan_group_q + 1'b1 == groups);
+    sum_wr_addr = STRIPE_IDX_W'(scan_stripe_q);
+    sum_wr_data = sum_line_next;
+    sum_wr_mask = '1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_take) begin
+      sum_line <= sum_line_next;
     end
   end
 
@@ -382,42 +396,50 @@ module hd_bpc
 
   assign fill_bank = bank_of(fill_addr);
 
+  // A visited-flag write of the significance pass takes its bank for the
+  // clock, and reads of that bank wait.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      coef_en[b]     = 1'b0;
-      coef_we[b]     = 1'b0;
-      coef_addr[b]   = '0;
-      eta_rd_en[b]   = 1'b0;
-      eta_rd_addr[b] = bank_entry[b];
-      eta_wr_en[b]   = 1'b0;
-      eta_wr_addr[b] = clear_entry;
-      eta_wr_data[b] = {ETA_TAG_NONE, 4'b0000};
-      eta_wr_mask[b] = '1;
+      bank_write[b] = 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        if (eta_we[PASS_SIG][i] && eta_bank[PASS_SIG][i] == BANK_W'(b)) begin
+          bank_write[b] = (state != BLK_IDLE) && (state != BLK_SCAN);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_en[b]    = 1'b0;
+      bank_we[b]    = 1'b0;
+      bank_addr[b]  = '0;
+      bank_wdata[b] = {ETA_TAG_NONE, 4'b0000, fill_data};
+      bank_wmask[b] = '1;
       case (state)
         BLK_IDLE: begin
-          coef_en[b]   = fill_valid && (fill_bank == BANK_W'(b));
-          coef_we[b]   = 1'b1;
-          coef_addr[b] = ENTRY_W'(fill_addr >> BANK_W);
-          eta_wr_en[b] = !clear_done;
+          bank_en[b]   = fill_valid && (fill_bank == BANK_W'(b));
+          bank_we[b]   = 1'b1;
+          bank_addr[b] = ENTRY_W'(fill_addr >> BANK_W);
         end
         BLK_SCAN: begin
           for (int i = 0; i < 4; i++) begin
             if (scan_bank[i] == BANK_W'(b)) begin
-              coef_en[b]   = 1'b1;
-              coef_addr[b] = scan_entry[i];
+              bank_en[b]   = 1'b1;
+              bank_addr[b] = scan_entry[i];
             end
           end
         end
         default: begin
-          coef_en[b]   = bank_read[b];
-          coef_addr[b] = bank_entry[b];
-          eta_rd_en[b] = bank_read[b];
+          bank_en[b]   = bank_read[b];
+          bank_addr[b] = bank_entry[b];
           for (int i = 0; i < 4; i++) begin
             if (eta_we[PASS_SIG][i] && eta_bank[PASS_SIG][i] == BANK_W'(b)) begin
-              eta_wr_en[b]   = 1'b1;
-              eta_wr_addr[b] = eta_entry[PASS_SIG][i];
-              eta_wr_data[b] = eta_wdata[PASS_SIG][i];
-              eta_wr_mask[b] = eta_wmask[PASS_SIG][i];
+              bank_en[b]    = 1'b1;
+              bank_we[b]    = 1'b1;
+              bank_addr[b]  = eta_entry[PASS_SIG][i];
+              bank_wdata[b] = {eta_wdata[PASS_SIG][i], AXI_DATA_W'(0)};
+              bank_wmask[b] = {eta_wmask[PASS_SIG][i], AXI_DATA_W'(0)};
             end
           end
         end
@@ -501,16 +523,17 @@ module hd_bpc
   logic              plane_advance;
 
   assign engine_start_valid = start_pending;
+  // The refinement pass can still read the last stripe after the cleanup pass
+  // has scanned it, so the next plane waits for both, because samples are
+  // decoded at the banks for one plane only.
   assign plane_advance = (state == BLK_CODE) && (next_plane != '0) &&
       progress[PASS_CLEAN].active && progress[PASS_CLEAN].scanned &&
-      (progress[PASS_CLEAN].plane == next_plane) && (start_pending == '0);
+      (progress[PASS_CLEAN].plane == next_plane) && (start_pending == '0) &&
+      (!progress[PASS_REF].active || progress[PASS_REF].scanned);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state             <= BLK_IDLE;
-      clear_entry       <= '0;
-      clear_last        <= ENTRY_W'(ENTRIES - 1);
-      clear_done        <= 1'b0;
       scan_stripe       <= '0;
       scan_group        <= '0;
       scan_take         <= 1'b0;
@@ -531,15 +554,8 @@ module hd_bpc
 
       case (state)
         BLK_IDLE: begin
-          if (!clear_done) begin
-            clear_entry <= clear_entry + 1'b1;
-            if (clear_entry == clear_last) begin
-              clear_done <= 1'b1;
-            end
-          end
           if (block_start) begin
             state       <= BLK_SCAN;
-            clear_last  <= ENTRY_W'(((10'(blk.height) << (blk.xcb - 3'd2)) - 10'd1) >> BANK_W);
             scan_stripe <= '0;
             scan_group  <= '0;
             top         <= '0;
@@ -621,11 +637,8 @@ module hd_bpc
             endcase
           end
 
-          // only the words this block could have written are cleared
           if (!drain_active && !dist_active) begin
-            state       <= BLK_IDLE;
-            clear_done  <= 1'b0;
-            clear_entry <= '0;
+            state <= BLK_IDLE;
           end
         end
 
@@ -640,6 +653,7 @@ module hd_bpc
 
   // summary scan pipeline and block configuration
   always_ff @(posedge clk) begin
+    masks         <= plane_masks(next_plane, roi_shift);
     scan_stripe_q <= scan_stripe;
     scan_group_q  <= scan_group;
     scan_bank_q   <= scan_bank;

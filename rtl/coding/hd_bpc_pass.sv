@@ -45,12 +45,12 @@ module hd_bpc_pass
     input  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_data,
 
     // group reads, one request per window row
-    output logic [WIN_ROWS-1:0]                 rd_req,
-    output logic [WIN_ROWS-1:0][    BANK_W-1:0] rd_bank,
-    output logic [WIN_ROWS-1:0][   ENTRY_W-1:0] rd_entry,
-    input  logic [WIN_ROWS-1:0]                 rd_grant,
-    input  logic [   BANKS-1:0][AXI_DATA_W-1:0] coef_data,
-    input  logic [   BANKS-1:0][     ETA_W-1:0] eta_data,
+    output logic           [WIN_ROWS-1:0]              rd_req,
+    output logic           [WIN_ROWS-1:0][ BANK_W-1:0] rd_bank,
+    output logic           [WIN_ROWS-1:0][ENTRY_W-1:0] rd_entry,
+    input  logic           [WIN_ROWS-1:0]              rd_grant,
+    input  hd_bpc_sample_t [   BANKS-1:0][        3:0] sample_data,
+    input  logic           [   BANKS-1:0][  ETA_W-1:0] eta_data,
 
     // visited-flag writes, used by the significance pass only
     output logic [3:0]              eta_we,
@@ -88,60 +88,60 @@ module hd_bpc_pass
   localparam int unsigned SLOT_C = 1;
   localparam int unsigned SLOT_R = 2;
 
-  state_e                                        state;
-  logic           [   PLANE_W-1:0]               plane;
-  hd_bpc_masks_t                                 masks;
-  logic           [           7:0]               stripe;
-  logic           [           7:0]               group;
-  logic           [           1:0]               column_in_group;
-  logic           [           1:0]               column_pick;
-  logic                                          column_any;
-  logic                                          column_later;
-  logic                                          here_loaded;
-  logic                                          group_done;
-  logic                                          window_valid;
-  logic           [           2:0]               tail_step;
-  logic signed    [    DIST_W-1:0]               pass_sum;
-  logic                                          scanned;
-  logic           [           7:0]               commit_stripe;
-  logic           [           7:0]               commit_column;
+  state_e                                      state;
+  logic           [ PLANE_W-1:0]               plane;
+  logic           [         7:0]               stripe;
+  logic           [         7:0]               group;
+  logic           [         1:0]               column_in_group;
+  logic           [         1:0]               column_pick;
+  logic                                        column_any;
+  logic                                        column_later;
+  logic                                        here_loaded;
+  logic                                        group_done;
+  logic                                        window_valid;
+  logic           [         2:0]               tail_step;
+  logic signed    [  DIST_W-1:0]               pass_sum;
+  logic                                        sum_clear;
+  logic                                        scanned;
+  logic           [         7:0]               commit_stripe;
+  logic           [         7:0]               commit_column;
 
-  // summary vectors by group
-  logic           [GROUPS_MAX-1:0]               any_above;
-  logic           [GROUPS_MAX-1:0]               any_here;
-  logic           [GROUPS_MAX-1:0]               all_here;
-  logic           [GROUPS_MAX-1:0]               any_below;
-  logic           [GROUPS_MAX-1:0]               all_below;
-  logic           [GROUPS_MAX-1:0]               fetched_any;
-  logic           [GROUPS_MAX-1:0]               fetched_all;
-  logic                                          fetched;
-  logic                                          fetch_wait;
-  logic           [           7:0]               fetch_stripe;
-  logic           [GROUPS_MAX-1:0]               new_above;
-  logic           [GROUPS_MAX-1:0]               new_here;
+  // skip vectors and search
+  logic                                        fetched;
+  logic                                        next_found;
+  logic           [         7:0]               next_group;
+  logic                                        need_next;
+  logic                                        plane_start;
+  logic                                        stripe_step;
+  logic                                        take_here;
+  logic                                        take_below;
+  logic                                        mark_new;
+  logic                                        run_step;
+  state_e                                      stripe_state;
+  logic                                        load_busy;
+  logic                                        column_go;
+  logic                                        column_new_sig;
 
   // window: three groups of four columns, six rows each
-  hd_bpc_sample_t [  WIN_COLS-1:0][WIN_ROWS-1:0] window;
-  logic           [           2:0][WIN_ROWS-1:0] load_pending;
-  logic           [           2:0][WIN_ROWS-1:0] load_inflight;
-  logic           [           2:0][         7:0] load_group;
-  logic           [           1:0]               load_slot;
-  logic           [  WIN_ROWS-1:0][  BANK_W-1:0] inflight_bank;
+  hd_bpc_sample_t [WIN_COLS-1:0][WIN_ROWS-1:0] window;
+  logic           [         2:0][WIN_ROWS-1:0] load_pending;
+  logic           [         2:0][WIN_ROWS-1:0] load_inflight;
+  logic           [         2:0][         7:0] load_group;
+  logic           [         1:0]               load_slot;
+  logic           [WIN_ROWS-1:0][  BANK_W-1:0] inflight_bank;
 
-  // symbols of the current column
-  hd_bpc_slot_t   [     SLOTS-1:0]               pending;
-  logic                                          eta_first_write;
-  logic           [           7:0]               eta_last_group;
+  logic                                        eta_first_write;
+  logic           [         7:0]               eta_last_group;
 
   // ---------------------------------------------------------------------------
   // Pass attributes
   // ---------------------------------------------------------------------------
 
-  logic                                          raw_pass;
-  logic                                          raw_after;
-  logic                                          term_pass;
-  logic                                          first_plane;
-  logic           [    PASS_W-1:0]               pass_index;
+  logic                                        raw_pass;
+  logic                                        raw_after;
+  logic                                        term_pass;
+  logic                                        first_plane;
+  logic           [  PASS_W-1:0]               pass_index;
 
   assign first_plane = (plane == top - 1'b1);
   assign raw_pass = pass_is_raw(KIND, style, plane, top);
@@ -189,42 +189,41 @@ module hd_bpc_pass
   // Skip vectors
   // ---------------------------------------------------------------------------
 
-  logic [GROUPS_MAX-1:0] group_valid;
-  logic [GROUPS_MAX-1:0] need;
-  logic [GROUPS_MAX-1:0] near_sig;
-  logic [GROUPS_MAX-1:0] need_after;
-  logic [           7:0] next_group;
-  logic                  next_found;
+  hd_bpc_skip #(
+      .KIND       (KIND),
+      .CB_MAX_LOG2(CB_MAX_LOG2)
+  ) u_skip (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .plane       (plane),
+      .stripes     (stripes),
+      .groups      (groups),
+      .group       (group),
+      .window_valid(window_valid),
+      .active      ((state != ST_IDLE) && (state != ST_TAIL) && (state != ST_DIST)),
+      .plane_start (plane_start),
+      .stripe_step (stripe_step),
+      .take_here   (take_here),
+      .take_below  (take_below),
+      .mark_new    (mark_new),
+      .sum_req     (sum_req),
+      .sum_stripe  (sum_stripe),
+      .sum_grant   (sum_grant),
+      .sum_data    (sum_data),
+      .fetched     (fetched),
+      .next_found  (next_found),
+      .next_group  (next_group),
+      .need_next   (need_next)
+  );
 
-  always_comb begin
-    for (int g = 0; g < GROUPS_MAX; g++) begin
-      group_valid[g] = (8'(g) < groups);
-    end
-    near_sig = any_above | new_above | any_here | new_here | any_below;
-    near_sig = near_sig | (near_sig << 1) | (near_sig >> 1);
-    case (KIND)
-      PASS_SIG: need = near_sig & ~all_here & group_valid;
-      PASS_REF: need = any_here & group_valid;
-      default:  need = ~all_here & group_valid;
-    endcase
-  end
-
-  // first needed group at or after the search start
-  always_comb begin
-    logic [7:0] from;
-    from = window_valid ? group + 1'b1 : 8'd0;
-    for (int g = 0; g < GROUPS_MAX; g++) begin
-      need_after[g] = need[g] && (8'(g) >= from);
-    end
-    next_found = 1'b0;
-    next_group = '0;
-    for (int g = GROUPS_MAX - 1; g >= 0; g--) begin
-      if (need_after[g]) begin
-        next_found = 1'b1;
-        next_group = 8'(g);
-      end
-    end
-  end
+  assign plane_start = (state == ST_IDLE) && start_valid;
+  assign stripe_step = run_step ||
+      ((state == ST_FIND) && !load_busy && !next_found && (stripe + 1'b1 < stripes));
+  assign take_here = fetched && ((state == ST_WAIT_HERE) || (stripe_step && KIND != PASS_SIG));
+  assign take_below = fetched && ((state == ST_WAIT_BELOW) ||
+      (stripe_step && KIND == PASS_SIG && stripe + 8'd2 < stripes));
+  assign mark_new = (KIND == PASS_SIG) && (state == ST_RUN) && column_go && column_new_sig;
 
   // ---------------------------------------------------------------------------
   // Window loads
@@ -232,7 +231,6 @@ module hd_bpc_pass
 
   logic [WIN_ROWS-1:0] row_request;
   logic [WIN_ROWS-1:0] rows_inside;
-  logic                load_busy;
   logic [         7:0] load_target;
   logic                load_ok;
 
@@ -274,10 +272,6 @@ module hd_bpc_pass
     end
   end
 
-  // the summary of the next stripe is fetched while this one is scanned
-  assign sum_req = (state != ST_IDLE) && (state != ST_TAIL) && (state != ST_DIST) && !fetched &&
-      !fetch_wait && (fetch_stripe < stripes);
-  assign sum_stripe = fetch_stripe;
 
   // ---------------------------------------------------------------------------
   // Column coding
@@ -288,14 +282,9 @@ module hd_bpc_pass
   hd_bpc_sample_t [WIN_ROWS-1:0]      right_col;
   hd_bpc_slot_t   [   SLOTS-1:0]      column_slots;
   logic           [         3:0]      column_eta;
-  logic                               column_new_sig;
   logic           [         3:0]      column_adds;
-  logic           [         3:0]      adds_q;
-  logic           [         3:0][5:0] dist_index_q;
-  // four table values of at most 16 bits each
-  localparam int unsigned COLUMN_SUM_W = 18;
-  logic signed [COLUMN_SUM_W-1:0] column_sum;
-  logic                           vcausal;
+  logic           [         3:0][5:0] column_index;
+  logic                               vcausal;
 
   assign vcausal = style[STYLE_VCAUSAL];
 
@@ -326,50 +315,45 @@ module hd_bpc_pass
   // Emission
   // ---------------------------------------------------------------------------
 
-  logic [SLOTS-1:0] pending_valid;
-  logic [SLOTS-1:0] pending_first;
-  logic             pending_last;
-  logic             column_go;
-  logic             column_ready;
-  logic             push_column;
-  logic             push_tail;
-  logic [      7:0] column_abs;
-  logic             last_in_group;
+  logic       pending_last;
+  logic       column_ready;
+  logic       push_column;
+  logic       tail_fire;
+  logic [7:0] column_abs;
+  logic       last_in_group;
 
   always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      pending_valid[i] = pending[i].valid;
-    end
-    pending_first = pending_valid & (~pending_valid + 1'b1);
-    pending_last  = (pending_valid & ~pending_first) == '0;
-  end
-
-  assign push_column = pending_valid != '0;
-  assign push_tail   = (state == ST_TAIL) && !push_column;
-
-  always_comb begin
-    push_sym = '0;
-    if (push_column) begin
-      for (int i = 0; i < SLOTS; i++) begin
-        if (pending_first[i]) begin
-          push_sym.op = pending[i].raw ? SYM_RAW : SYM_CX;
-          push_sym.cx = pending[i].raw ? '0 : pending[i].cx;
-          push_sym.d  = pending[i].d;
-        end
-      end
-    end else if (tail_step < 3'd4) begin
-      push_sym.op = SYM_CX;
-      push_sym.cx = CX_UNIFORM;
-      push_sym.d  = !tail_step[0];
-    end else begin
-      push_sym.op       = SYM_PASS_END;
-      push_sym.term     = term_pass;
-      push_sym.reset    = style[STYLE_RESET];
-      push_sym.raw_next = raw_after;
+    for (int i = 0; i < 4; i++) begin
+      column_index[i] = here_col[i+1].dist_index;
     end
   end
 
-  assign push_valid = push_column || push_tail;
+  hd_bpc_emit #(
+      .KIND(KIND)
+  ) u_emit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .column_go   (column_go),
+      .column_slots(column_slots),
+      .column_adds (column_adds),
+      .column_index(column_index),
+      .column_busy (push_column),
+      .column_last (pending_last),
+      .tail        (state == ST_TAIL),
+      .tail_step   (tail_step),
+      .term_pass   (term_pass),
+      .reset_pass  (style[STYLE_RESET]),
+      .raw_after   (raw_after),
+      .tail_fire   (tail_fire),
+      .push_valid  (push_valid),
+      .push_ready  (push_ready),
+      .push_sym    (push_sym),
+      .sum_clear   (sum_clear),
+      .pass_sum    (pass_sum)
+  );
+
+  assign sum_clear = (state == ST_IDLE) && start_valid;
 
   // columns with something to code for this pass, in the current and next group
   function automatic logic [3:0] columns_needed(input int first);
@@ -431,48 +415,24 @@ module hd_bpc_pass
 
   // the next group is needed, so the window steps on without a search
   logic step_on;
-  logic need_next;
-
-  always_comb begin
-    need_next = 1'b0;
-    for (int g = 0; g < GROUPS_MAX; g++) begin
-      if (8'(g) == group + 1'b1) begin
-        need_next = need[g];
-      end
-    end
-  end
 
   // New significance of this column is left to the search, to keep the
   // significance chain off the window shift.
   assign step_on = last_in_group && (column_pick == 2'd3) && (group + 1'b1 < groups) && need_next;
 
-  // table look-up one clock after the column, to keep it off the context path
+  // After the last column of the last group the next stripe is entered at
+  // once, without a search clock, so narrow blocks lose less at each stripe.
+  assign run_step = (state == ST_RUN) && column_go && last_in_group &&
+      (group + 1'b1 >= groups) && !load_busy && (stripe + 1'b1 < stripes);
+
   always_comb begin
-    column_sum = '0;
-    for (int i = 0; i < 4; i++) begin
-      if (adds_q[i]) begin
-        if (KIND == PASS_REF) begin
-          column_sum = column_sum + COLUMN_SUM_W'(hd_dist_tables_pkg::TR[dist_index_q[i][5:1]]);
-        end else begin
-          column_sum = column_sum + COLUMN_SUM_W'(hd_dist_tables_pkg::TS[dist_index_q[i][4:0]]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      adds_q <= '0;
+    if (KIND == PASS_SIG) begin
+      stripe_state = (stripe + 8'd2 >= stripes || fetched) ? ST_FIND : ST_WAIT_BELOW;
     end else begin
-      adds_q <= column_go ? column_adds : '0;
+      stripe_state = fetched ? ST_FIND : ST_WAIT_HERE;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) begin
-      dist_index_q[i] <= here_col[i+1].dist_index;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Visited-flag writes
@@ -551,7 +511,6 @@ module hd_bpc_pass
       column_in_group <= '0;
       window_valid    <= 1'b0;
       tail_step       <= '0;
-      pass_sum        <= '0;
       load_pending    <= '0;
       load_inflight   <= '0;
       load_group      <= '0;
@@ -560,21 +519,6 @@ module hd_bpc_pass
       position_column <= '0;
       commit_stripe   <= '0;
       commit_column   <= '0;
-      any_above       <= '0;
-      any_here        <= '0;
-      all_here        <= '0;
-      any_below       <= '0;
-      all_below       <= '0;
-      fetched_any     <= '0;
-      fetched_all     <= '0;
-      fetched         <= 1'b0;
-      fetch_wait      <= 1'b0;
-      fetch_stripe    <= '0;
-      new_above       <= '0;
-      new_here        <= '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        pending[i].valid <= 1'b0;
-      end
     end else begin
       // the committed position trails the compute position by one clock,
       // which is when the visited-flag writes reach the memory
@@ -589,21 +533,25 @@ module hd_bpc_pass
       for (int x = 0; x < 3; x++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
           if (load_inflight[x][r]) begin
-            logic [AXI_DATA_W-1:0] words;
-            logic [     ETA_W-1:0] flags;
-            logic [           9:0] row;
-            logic                  row_ok;
-            logic                  eta_ok;
-            words  = coef_data[inflight_bank[r]];
+            logic [ETA_W-1:0] flags;
+            logic [      9:0] row;
+            logic             row_ok;
+            logic             eta_ok;
             flags  = eta_data[inflight_bank[r]];
             row    = {stripe, 2'b00} - 10'd1 + 10'(r);
             row_ok = !row[9] && (row < 10'(height));
             eta_ok = (flags[ETA_W-1-:ETA_TAG_W] == plane) && !(KIND == PASS_SIG && r != 0);
             for (int j = 0; j < 4; j++) begin
-              logic col_ok;
-              col_ok = ({load_group[x], 2'b00} + 10'(j)) < 10'(width);
-              window[4*x+j][r]     <= decode(words[32*j+:32], row_ok && col_ok, masks);
-              window[4*x+j][r].eta <= eta_ok && flags[j] && row_ok && col_ok;
+              hd_bpc_sample_t sample;
+              logic           in_block;
+              sample            = sample_data[inflight_bank[r]][j];
+              in_block          = row_ok && (({load_group[x], 2'b00} + 10'(j)) < 10'(width));
+              sample.valid      = in_block;
+              sample.sig_before = sample.sig_before && in_block;
+              sample.bit_now    = sample.bit_now && in_block;
+              sample.refined    = sample.refined && in_block;
+              sample.eta        = eta_ok && flags[j] && in_block;
+              window[4*x+j][r] <= sample;
             end
           end
         end
@@ -627,42 +575,15 @@ module hd_bpc_pass
         end
       end
 
-      pass_sum <= pass_sum + DIST_W'(column_sum);
-
-      // symbol emission
-      if (push_column && push_ready) begin
-        for (int i = 0; i < SLOTS; i++) begin
-          if (pending_first[i]) begin
-            pending[i].valid <= 1'b0;
-          end
-        end
-      end
-
-      // summary fetch
-      fetch_wait <= sum_req && sum_grant;
-      if (fetch_wait) begin
-        fetched <= 1'b1;
-        for (int g = 0; g < GROUPS_MAX; g++) begin
-          fetched_any[g] <= sum_data[g*SUMMARY_W+NB_W+:NB_W] > NB_W'(plane) + 1'b1;
-          fetched_all[g] <= sum_data[g*SUMMARY_W+:NB_W] > NB_W'(plane) + 1'b1;
-        end
-      end
 
       case (state)
         ST_IDLE: begin
           if (start_valid) begin
             state           <= ST_WAIT_HERE;
-            fetched         <= 1'b0;
-            fetch_stripe    <= '0;
             plane           <= start_plane;
-            masks           <= plane_masks(start_plane, roi_shift);
             scanned         <= 1'b0;
             stripe          <= '0;
-            pass_sum        <= '0;
             window_valid    <= 1'b0;
-            any_above       <= '0;
-            new_above       <= '0;
-            new_here        <= '0;
             eta_last_group  <= '1;
             position_stripe <= '0;
             position_column <= '0;
@@ -671,23 +592,13 @@ module hd_bpc_pass
 
         ST_WAIT_HERE: begin
           if (fetched) begin
-            any_here     <= fetched_any;
-            all_here     <= fetched_all;
-            any_below    <= '0;
-            all_below    <= '0;
-            fetched      <= 1'b0;
-            fetch_stripe <= fetch_stripe + 1'b1;
-            state        <= (KIND == PASS_SIG && stripe + 1'b1 < stripes) ? ST_WAIT_BELOW : ST_FIND;
+            state <= (KIND == PASS_SIG && stripe + 1'b1 < stripes) ? ST_WAIT_BELOW : ST_FIND;
           end
         end
 
         ST_WAIT_BELOW: begin
           if (fetched) begin
-            any_below    <= fetched_any;
-            all_below    <= fetched_all;
-            fetched      <= 1'b0;
-            fetch_stripe <= fetch_stripe + 1'b1;
-            state        <= ST_FIND;
+            state <= ST_FIND;
           end
         end
 
@@ -722,37 +633,9 @@ module hd_bpc_pass
               stripe          <= stripe + 1'b1;
               window_valid    <= 1'b0;
               eta_last_group  <= '1;
-              any_above       <= any_here;
-              new_above       <= new_here;
-              new_here        <= '0;
               position_stripe <= stripe + 1'b1;
               position_column <= '0;
-              if (KIND == PASS_SIG) begin
-                // the stripe below becomes this one, and the next below comes from the fetch
-                any_here  <= any_below;
-                all_here  <= all_below;
-                any_below <= '0;
-                all_below <= '0;
-                if (stripe + 8'd2 >= stripes) begin
-                  state <= ST_FIND;
-                end else if (fetched) begin
-                  any_below    <= fetched_any;
-                  all_below    <= fetched_all;
-                  fetched      <= 1'b0;
-                  fetch_stripe <= fetch_stripe + 1'b1;
-                  state        <= ST_FIND;
-                end else begin
-                  state <= ST_WAIT_BELOW;
-                end
-              end else if (fetched) begin
-                any_here     <= fetched_any;
-                all_here     <= fetched_all;
-                fetched      <= 1'b0;
-                fetch_stripe <= fetch_stripe + 1'b1;
-                state        <= ST_FIND;
-              end else begin
-                state <= ST_WAIT_HERE;
-              end
+              state           <= stripe_state;
             end else begin
               state           <= ST_TAIL;
               scanned         <= 1'b1;
@@ -770,9 +653,6 @@ module hd_bpc_pass
             column_in_group <= column_next;
           end
           if (column_go) begin
-            for (int i = 0; i < SLOTS; i++) begin
-              pending[i] <= column_slots[i];
-            end
             position_column <= column_abs + 1'b1;
             if (!last_in_group) begin
               column_in_group <= column_next;
@@ -784,6 +664,12 @@ module hd_bpc_pass
               column_in_group      <= right_first;
               load_group[SLOT_R]   <= group + 8'd2;
               load_pending[SLOT_R] <= (group + 8'd2 < groups) ? rows_inside : '0;
+            end else if (run_step) begin
+              stripe          <= stripe + 1'b1;
+              window_valid    <= 1'b0;
+              position_stripe <= stripe + 1'b1;
+              position_column <= '0;
+              state           <= stripe_state;
             end else begin
               state <= ST_FIND;
             end
@@ -791,18 +677,13 @@ module hd_bpc_pass
               for (int i = 0; i < 4; i++) begin
                 window[(step_on?0 : 4)+column_pick][i+1].eta <= column_eta[i];
               end
-              eta_last_group <= group;
-              for (int g = 0; g < GROUPS_MAX; g++) begin
-                if (column_new_sig && 8'(g) == group) begin
-                  new_here[g] <= 1'b1;
-                end
-              end
             end
+            eta_last_group <= run_step ? '1 : group;
           end
         end
 
         ST_TAIL: begin
-          if (push_tail && push_ready) begin
+          if (tail_fire) begin
             if (tail_step == 3'd4) begin
               state <= ST_DIST;
             end else begin

@@ -6,6 +6,8 @@ rtl/lib/hd_ram_1p.sv
 rtl/lib/hd_ram_2p.sv
 rtl/lib/hd_fifo.sv
 rtl/coding/hd_bpc_column.sv
+rtl/coding/hd_bpc_skip.sv
+rtl/coding/hd_bpc_emit.sv
 rtl/coding/hd_bpc_pass.sv
 rtl/coding/hd_bpc.sv
 rtl/chk/hd_bpc_chk.sv

@@ -156,6 +156,7 @@ module tb_bpc;
   bpc_model model;
   int unsigned xcb;
   int unsigned ycb;
+  int unsigned narrow_xcb;
 
   function automatic int unsigned pick_side(int unsigned e);
     int unsigned r;
@@ -182,6 +183,13 @@ module tb_bpc;
       model.width  = 1 << cb_max;
       model.height = 1 << cb_max;
     end
+    // dense blocks of one width and full height
+    if (mode == "width") begin
+      xcb          = narrow_xcb;
+      ycb          = cb_max;
+      model.width  = 1 << xcb;
+      model.height = 1 << ycb;
+    end
     model.band  = hd_band_e'($urandom_range(0, 3));
     model.mb    = $urandom_range(1, 30);
     model.shift = 0;
@@ -194,7 +202,7 @@ module tb_bpc;
     if (kind == "style" || (kind == "rand" && $urandom_range(0, 2) == 0)) begin
       model.style = 6'($urandom_range(0, 63));
     end
-    if (kind == "dense" || mode == "bright") model.mb = 12;
+    if (kind == "dense" || kind == "width" || mode == "bright") model.mb = 12;
     density  = $urandom_range(0, 4);
     bright_x = $urandom_range(0, model.width - 1);
     bright_y = $urandom_range(0, model.height - 1);
@@ -208,7 +216,7 @@ module tb_bpc;
         top_bit = $urandom_range(0, model.mb);
         if (kind == "bright") begin
           mag = (x == bright_x && y == bright_y) ? 30'((1 << model.mb) - 1) : 0;
-        end else if (kind == "dense" || density == 4) begin
+        end else if (kind == "dense" || kind == "width" || density == 4) begin
           mag = 30'($urandom) & 30'((1 << model.mb) - 1);
         end else if (density == 0) begin
           mag = 0;
@@ -281,6 +289,9 @@ module tb_bpc;
   bit          block_done;
   longint      symbols_total;
   longint      cycles_total;
+  longint      width_symbols  [7];
+  longint      width_cycles   [7];
+  longint      symbols_before;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -398,6 +409,7 @@ module tb_bpc;
           default: kind = "rand";
         endcase
       end
+      narrow_xcb = 2 + (n % 5);
       make_block(kind);
       model.run();
       fill_block();
@@ -407,7 +419,8 @@ module tb_bpc;
       block_done = 0;
       checking   = 1;
       start_block();
-      start_cycle = cycle;
+      start_cycle    = cycle;
+      symbols_before = symbols_total;
       if (abort_pct != 0 && $urandom_range(0, 99) < abort_pct) begin
         int unsigned wait_cycles;
         wait_cycles = $urandom_range(0, model.syms.size() + 300);
@@ -434,6 +447,8 @@ module tb_bpc;
       while (!(block_done && dist_index == model.dists.size())) @(posedge clk);
       planes_coded = model.top;
       cycles_total += cycle - start_cycle;
+      width_symbols[xcb] += symbols_total - symbols_before;
+      width_cycles[xcb] += cycle - start_cycle;
       $display(
           "block %0d: %0dx%0d band %0d mb %0d shift %0d style %02h planes %0d symbols %0d cycles %0d",
           n, model.width, model.height, model.band, model.mb, model.shift, model.style,
@@ -454,6 +469,14 @@ module tb_bpc;
     if (mode == "dense") begin
       $display("throughput: %0d symbols in %0d cycles, %0.3f symbols a clock", symbols_total,
                cycles_total, real'(symbols_total) / real'(cycles_total));
+    end
+    if (mode == "width") begin
+      $display("width  symbols    cycles  symbols a clock");
+      for (int e = 2; e <= int'(cb_max); e++) begin
+        if (width_cycles[e] == 0) fail("no block of this width was coded");
+        $display("%5d %8d %9d  %0.3f", 1 << e, width_symbols[e], width_cycles[e],
+                 real'(width_symbols[e]) / real'(width_cycles[e]));
+      end
     end
     $display("TEST PASSED");
     $finish;

@@ -1,0 +1,141 @@
+// =============================================================================
+// hd_bpc_emit.sv
+// Symbol emission and distortion sum of one pass
+// =============================================================================
+
+module hd_bpc_emit
+  import hd_pkg::*;
+  import hd_bpc_pkg::*;
+#(
+    parameter hd_pass_e KIND = PASS_SIG
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // coded column
+    input  logic                          column_go,
+    input  hd_bpc_slot_t [SLOTS-1:0]      column_slots,
+    input  logic         [      3:0]      column_adds,
+    input  logic         [      3:0][5:0] column_index,
+    output logic                          column_busy,
+    output logic                          column_last,
+
+    // pass end
+    input  logic       tail,
+    input  logic [2:0] tail_step,
+    input  logic       term_pass,
+    input  logic       reset_pass,
+    input  logic       raw_after,
+    output logic       tail_fire,
+
+    // symbols
+    output logic    push_valid,
+    input  logic    push_ready,
+    output hd_sym_t push_sym,
+
+    // distortion
+    input  logic                     sum_clear,
+    output logic signed [DIST_W-1:0] pass_sum
+);
+
+  // ---------------------------------------------------------------------------
+  // Pending symbols of the last column
+  // ---------------------------------------------------------------------------
+
+  hd_bpc_slot_t [SLOTS-1:0] pending;
+  logic         [SLOTS-1:0] pending_valid;
+  logic         [SLOTS-1:0] pending_first;
+  logic                     push_tail;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      pending_valid[i] = pending[i].valid;
+    end
+    pending_first = pending_valid & (~pending_valid + 1'b1);
+  end
+
+  assign column_busy = pending_valid != '0;
+  assign column_last = (pending_valid & ~pending_first) == '0;
+  assign push_tail   = tail && !column_busy;
+  assign push_valid  = column_busy || push_tail;
+  assign tail_fire   = push_tail && push_ready;
+
+  always_comb begin
+    push_sym = '0;
+    if (column_busy) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (pending_first[i]) begin
+          push_sym.op = pending[i].raw ? SYM_RAW : SYM_CX;
+          push_sym.cx = pending[i].raw ? '0 : pending[i].cx;
+          push_sym.d  = pending[i].d;
+        end
+      end
+    end else if (tail_step < 3'd4) begin
+      push_sym.op = SYM_CX;
+      push_sym.cx = CX_UNIFORM;
+      push_sym.d  = !tail_step[0];
+    end else begin
+      push_sym.op       = SYM_PASS_END;
+      push_sym.term     = term_pass;
+      push_sym.reset    = reset_pass;
+      push_sym.raw_next = raw_after;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        pending[i].valid <= 1'b0;
+      end
+    end else if (column_go) begin
+      pending <= column_slots;
+    end else if (column_busy && push_ready) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (pending_first[i]) begin
+          pending[i].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Distortion sum
+  // ---------------------------------------------------------------------------
+
+  // Table look-up one clock after the column, to keep it off the context path.
+  // Four table values of at most 16 bits each fit the column sum.
+  localparam int unsigned COLUMN_SUM_W = 18;
+
+  logic        [             3:0]      adds_q;
+  logic        [             3:0][5:0] index_q;
+  logic signed [COLUMN_SUM_W-1:0]      column_sum;
+
+  always_comb begin
+    column_sum = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (adds_q[i]) begin
+        if (KIND == PASS_REF) begin
+          column_sum = column_sum + COLUMN_SUM_W'(hd_dist_tables_pkg::TR[index_q[i][5:1]]);
+        end else begin
+          column_sum = column_sum + COLUMN_SUM_W'(hd_dist_tables_pkg::TS[index_q[i][4:0]]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      adds_q   <= '0;
+      pass_sum <= '0;
+    end else begin
+      adds_q   <= column_go ? column_adds : '0;
+      pass_sum <= sum_clear ? '0 : pass_sum + DIST_W'(column_sum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    index_q <= column_index;
+  end
+
+endmodule
