@@ -152,6 +152,7 @@ module hd_mq_code
   logic                           pend_dropped;
   logic                           pend_overflow;
   logic        [      PASS_W-1:0] pend_pass;
+  logic        [       LEN_W-1:0] pend_count;
   logic                           pend_ready;
   logic                           pend_quiet;
   logic                           rewind;
@@ -297,8 +298,8 @@ module hd_mq_code
         emit_value   = coder.b;
       end
       CD_RAW_END: begin
-        emit_request = raw_pending || (pterm && coder.raw_hold);
-        emit_value   = coder.raw_hold ? 8'hff : coder.raw_c | raw_pad;
+        emit_request = raw_pending;
+        emit_value   = coder.raw_c | raw_pad;
       end
       default: ;
     endcase
@@ -325,7 +326,7 @@ module hd_mq_code
   // A byte past the area, or a pass end too close to it, stops the block
   assign area_left = block_fresh_q ? (code_area != '0) : (room_q > LEN_W'(room_stale_q));
   assign pass_fits = block_fresh_q ? (code_area >= LEN_W'(3)) :
-      (room_q >= LEN_W'(3) + LEN_W'(room_stale_q));
+      (room_q >= LEN_W'(3) + LEN_W'(room_stale_q) + LEN_W'(coder.raw_hold));
   assign overflow_now = !rolling && ((emit_request && !area_left) ||
       (cd_state == CD_RUN && cd_op == SYM_PASS_END && !cd_term && !pass_fits));
   assign emit_valid = cd_step && emit_request && (area_left || rolling);
@@ -441,9 +442,6 @@ module hd_mq_code
         CD_RAW_END: begin
           if (overflow_now) begin
             cd_state <= CD_ROLL;
-          end else if (pterm && coder.raw_hold) begin
-            // a predictable raw end keeps the 0xFF and pads one more byte
-            coder.raw_hold <= 1'b0;
           end else begin
             cd_state <= rolling ? CD_STOP : CD_CLOSE;
           end
@@ -584,6 +582,9 @@ module hd_mq_code
     end
   end
 
+  // A held 0xFF is a completed byte of a raw pass, so it counts in N_p
+  assign pend_count = emitted + LEN_W'(cd_state == CD_RUN && coder.raw_hold);
+
   always_comb begin
     fifo_in_valid      = emit_valid;
     fifo_in_data.kind  = CODE_BYTE;
@@ -639,7 +640,7 @@ module hd_mq_code
       .push_ready    (pend_ready),
       .push_kind     (pend_kind),
       .push_pass     (pend_pass),
-      .push_count    (emitted),
+      .push_count    (pend_count),
       .push_dropped  (pend_dropped),
       .push_overflow (pend_overflow),
       .quiet         (pend_quiet),

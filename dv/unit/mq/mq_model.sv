@@ -76,6 +76,7 @@ class mq_model;
   bit pass_term[$];
   int lengths[$];
   bit carry_ff_term;
+  bit raw_ff_end;
   int longest_shift;
 
   function new(int code_area = 1 << 23, bit predictable = 0);
@@ -83,6 +84,7 @@ class mq_model;
     start_segment();
     seg_raw       = 0;
     carry_ff_term = 0;
+    raw_ff_end    = 0;
     longest_shift = 0;
     in_flush      = 0;
     area          = code_area;
@@ -281,13 +283,9 @@ class mq_model;
     check_area();
   endfunction
 
-  // A trailing 0xFF is dropped, a partial byte is padded with 0101...
-  // Predictable termination keeps the 0xFF and pads the byte after it.
+  // A trailing 0xFF is dropped and a partial byte is padded with 0101...,
+  // with or without predictable termination
   function void flush_raw();
-    if (pterm && raw_hold) begin
-      bytes.push_back(8'hff);
-      raw_hold = 0;
-    end
     if (!raw_hold && raw_ct != 8) begin
       int unsigned pad = 0;
       for (int k = 0; k < raw_ct; k++) begin
@@ -362,10 +360,18 @@ class mq_model;
   // Pass and block boundaries
   // ---------------------------------------------------------------------------
 
+  // N_p of a pass end, with a held raw 0xFF counted as completed
+  function int completed_bytes();
+    return bytes.size() + ((seg_raw && raw_hold) ? 1 : 0);
+  endfunction
+
   function void pass_end(bit term, bit reset, bit raw_next = 0);
     passes_seen++;
     if (stopped) begin
       return;
+    end
+    if (seg_raw && raw_hold) begin
+      raw_ff_end = 1;
     end
     if (term) begin
       end_segment();
@@ -377,12 +383,12 @@ class mq_model;
         seg_raw = raw_next;
         take_snapshot(1);
       end
-    end else if (bytes.size() + 3 > area) begin
-      pass_count.push_back(bytes.size());
+    end else if (completed_bytes() + 3 > area) begin
+      pass_count.push_back(completed_bytes());
       pass_term.push_back(0);
       stop_block();
     end else begin
-      pass_count.push_back(bytes.size());
+      pass_count.push_back(completed_bytes());
       pass_term.push_back(0);
       take_snapshot(0);
     end

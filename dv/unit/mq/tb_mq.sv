@@ -258,6 +258,16 @@ module tb_mq;
             fail("no block with a carry into 0xFF at termination found");
           end
         end while (!model.carry_ff_term);
+      end else if (mode == "rawff") begin
+        // search for a raw pass that ends on a held 0xFF
+        int tries = 0;
+        do begin
+          make_block("bypass", syms, model);
+          tries++;
+          if (tries > 200000) begin
+            fail("no block with a raw pass ending on 0xFF found");
+          end
+        end while (!model.raw_ff_end);
       end else if (mode == "mix") begin
         case (rnd(
             4
