@@ -5,13 +5,17 @@ Hoddesdon-J2K Block-Coding Lane Units
 1. Lane Structure
 =================
 
-A lane codes one code block at a time. ``hd_lane`` holds one bit-plane coder
-(``hd_bpc``), one MQ coder (``hd_mq``), one distortion and hull unit
-(``hd_rdhull``) and one port B writer (``hd_lane_wr``). The bit-plane coder
-sends context-decision pairs to the MQ coder and one distortion report per
-pass to ``hd_rdhull``. The MQ coder sends code bytes to the writer and one
-length record per pass to ``hd_rdhull``, which writes the pass table through
-the writer when the block ends.
+``hd_lane`` holds one bit-plane coder (``hd_bpc``), one MQ coder (``hd_mq``),
+one distortion and hull unit (``hd_rdhull``) and one port B writer
+(``hd_lane_wr``). The bit-plane coder sends context-decision pairs to the MQ
+coder and one distortion report per pass to ``hd_rdhull``. The MQ coder sends
+code bytes to the writer and one length record per pass to ``hd_rdhull``,
+which builds the block's pass table in one of its two table buffers and sends
+it through the writer when the block ends.
+
+A lane owns at most two blocks. The next block can start while the previous
+one still sends its pass table or waits for its write responses, so the
+coder does not wait for port B between blocks.
 
 The ports of ``hd_lane`` are listed below.
 
@@ -32,7 +36,7 @@ The ports of ``hd_lane`` are listed below.
      - Clock and synchronous reset
    * - ``flush``
      - in
-     - Abandons the block in progress (section 5.1)
+     - Abandons the blocks in the lane (section 5.1)
    * - ``ctl``
      - ``hd_lane_if.lane``
      - Fill, start, completion and activity
@@ -40,19 +44,34 @@ The ports of ``hd_lane`` are listed below.
      - ``hd_axi_wr_if.client``
      - Port B write client
 
-``ctl.idle``, the fill signals and the start handshake go to ``hd_bpc``. The
-lane accepts a start only when the previous block has completed, so one
-block owns the lane from its start handshake to its completion handshake,
-and ``ctl.busy`` is high for exactly that time. The block's addresses, area,
-index, log weight and predictable-termination flag are registered at the
-start handshake. ``ctl.mq_active`` is high in every clock in which
-``hd_mq`` takes a context-decision pair.
+``ctl.idle`` and the fill signals go to ``hd_bpc``. ``ctl.idle`` is high
+once the passes of the last block have finished reading the block buffer,
+and the buffer may then be filled with the next block while the MQ coder,
+the hull and the writer still finish the last one. A block owns the lane
+from its start handshake to its completion handshake, and ``ctl.busy`` is
+high while the lane owns at least one block. ``ctl.mq_active`` is high in
+every clock in which ``hd_mq`` takes a context-decision pair.
 
-``ctl.done_valid`` rises only after the last code byte and the last line of
-the pass table have their write responses, because ``hd_rate`` and ``hd_t2``
-read both back through port B. ``ctl.done`` then holds the slot, sequence
-number, block index, kept pass count, final length and the area-overflow
-flag.
+``ctl.start_ready`` is high when all of the conditions below hold.
+
+* ``hd_bpc`` is idle and has cleared its state memory.
+* ``hd_rdhull`` has taken the last length record of the previous block,
+  written its hull points, and has a free table buffer. The MQ coder has
+  then finished the previous block as well.
+* The lane owns fewer than two blocks.
+* The writer is not dropping the bursts of a flushed block.
+
+The block's addresses, area, index, log weight and predictable-termination
+flag are registered at the start handshake. The writer queues the two
+addresses, and the slot, sequence number and index wait in a two-entry owner
+queue for the completion.
+
+Completions come in start order. ``ctl.done_valid`` rises only after the
+last code byte and the last line of the block's pass table have their write
+responses, because ``hd_rate`` and ``hd_t2`` read both back through port B.
+Writes of the next block may still be outstanding then. ``ctl.done`` holds
+the slot, sequence number, block index, kept pass count, final length and
+the area-overflow flag of the oldest block.
 
 2. MQ Coder
 ===========
@@ -124,7 +143,7 @@ The code stage holds its item in the cases listed below.
    * - End of an MQ segment with predictable termination
      - 3 to 5
    * - End of a raw segment
-     - 3, or 4 for a kept 0xFF under predictable termination
+     - 3
    * - Block end
      - 1
 
@@ -145,10 +164,10 @@ SETBITS, and keeps the buffered byte unless it is 0xFF.
 Raw symbols are packed from the top of each byte. A byte that follows 0xFF
 carries seven bits under a zero MSB. A completed 0xFF is held back until the
 next bit arrives. At the end of a raw segment a held 0xFF is dropped and a
-partial byte is padded with 0, 1, 0, ... from its highest free bit. Under
-predictable termination a held 0xFF is kept and followed by the padded byte
-0x2A. The mode of the next segment is taken from ``raw_next`` of the pass
-end that terminates a segment.
+partial byte is padded with 0, 1, 0, ... from its highest free bit, with or
+without predictable termination, as the encoder specification requires. The
+mode of the next segment is taken from ``raw_next`` of the pass end that
+terminates a segment.
 
 2.3 Pass lengths
 ----------------
@@ -156,7 +175,11 @@ end that terminates a segment.
 Each pass end enters a pending queue with the count N of bytes that precede
 the byte buffer, which is the count of bytes that have left the coder. A
 pass end early in a later segment, before its first byte-out, therefore
-counts every byte of the earlier segments. A terminating pass end enters
+counts every byte of the earlier segments. In a raw segment N also counts a
+completed 0xFF that the packer still holds, because the encoder
+specification counts every completed byte of a raw pass. The held byte
+leaves with the next raw bit, or is dropped when the segment ends there, in
+which case the segment length closes the entry. A terminating pass end enters
 with the exact segment length after the termination and closes every open
 entry with that length as L_end.
 
@@ -181,7 +204,8 @@ pass count, the final length and the overflow flag.
 A block must not write past its code-byte area. The coder keeps the state of
 ``A``, ``C``, ``CT``, ``B`` and the raw packer at the end of the last pass
 that fits. A pass that does not end a segment fits when N + 3 is at most the
-area, which bounds every length the rule or a later termination can give it.
+area, with N as in section 2.3, which bounds every length the rule or a
+later termination can give it.
 A terminating pass fits when its terminated length is at most the area.
 
 The block stops when a byte would be written at an index at or past the
@@ -206,8 +230,10 @@ record of an earlier block.
 because the bit-plane coder runs passes ahead of the lengths that the MQ
 coder can settle. It takes a length record once the report of its pass is
 in, adds S_p times 4^q to the exact 88-bit cumulative distortion and writes
-the pass length and segment flag into its pass memory. The sum S_p is taken
-as a signed 32-bit value, since refinement contributions can be negative.
+the pass length and segment flag into the block's table buffer. The sum S_p
+is taken as a signed 32-bit value, since refinement contributions can be
+negative. The weighted sum is registered before it is added, to keep the
+report memory read off the add and compare of the hull decision.
 
 The hull follows the encoder specification. A pass whose cumulative
 distortion is not above that of the last hull point is not a hull point.
@@ -225,38 +251,56 @@ The costs of the hull are listed below.
    * - Step
      - Clocks
    * - Pass that is no hull point
-     - 2
+     - 3
    * - Pass that becomes a hull point
-     - 6
+     - 7
    * - Each removed hull point
      - 4 or 5 more
-   * - Pass table
-     - 1 for the summary and 5 for every two passes, plus write stalls
+   * - Block end
+     - 2 for every hull point, plus 2
+
+At the last record the hull points, which are the stack and the top in pass
+order, get their hull flag and slope in the table buffer by a masked write.
+Passes that are no hull points keep a slope of zero. The buffer is then
+full, and the next block takes the other buffer. A block can start only when
+a buffer is free, so the lane stalls only while both buffers hold tables
+that are not yet sent.
+
+The table is sent from its buffer while the next block codes: one summary
+line and then the kept passes, two to a line with the lower pass in the
+lower half. A final line with one pass has strobes only on its lower eight
+bytes. The summary line costs 1 clock and every further line 4 clocks, plus
+write stalls. The block totals for the completion are taken with the last
+line.
 
 The memories of ``hd_rdhull`` are listed below. Each has PASSES_MAX (148)
-words and sits behind ``hd_ram_2p``.
+words, which is 3(Mb + s) - 2 at the largest Mb + s of 50.
 
 .. list-table::
    :header-rows: 1
 
    * - Memory
+     - Wrapper
      - Width
      - Content
    * - Reports
+     - ``hd_ram_2p``
      - 38
      - Effective plane q and sum S_p of every pass
-   * - Passes
-     - 25
-     - Cumulative length and segment flag of every kept pass
    * - Hull stack
+     - ``hd_ram_2p``
      - 136
      - Pass, slope, length and cumulative distortion of each hull point
        below the top
+   * - Table buffers, two
+     - ``hd_ram_1p``
+     - 42
+     - Length, segment flag, hull flag and slope of every kept pass
 
-At the last record the unit writes the table: one summary line and then the
-kept passes, two to a line with the lower pass in the lower half. A final
-line with one pass has strobes only on its lower eight bytes. Slopes of
-passes that are not hull points are written as zero.
+A table buffer is written only while its block is open and read only while
+it is sent, so one port is enough. The summary fields of each buffer (index,
+pass count, hull point count, final length, zero bit-planes and the overflow
+flag) are kept in registers.
 
 4. Band Weights and Tables
 ==========================
@@ -282,12 +326,19 @@ are 16-byte aligned by the slot layout. The first and last beats of a run of
 bytes may have partial strobes. A seek from the MQ coder ends the current
 beat and burst and moves the next byte to the given index.
 
-Beats enter a 16-beat buffer. A burst closes at 16 beats, at the last beat
+Beats enter an 8-beat buffer. A burst closes at 8 beats, at the last beat
 before a 4 KB boundary, before a seek and at the end of each stream, and its
 address is queued only then, so ``AWVALID`` rises only with the whole burst
 in the buffer. Write data follows the addresses in order, up to four bursts
 are outstanding, and ``BREADY`` is high from the first clock after reset.
-The block completes when its last burst has its response.
+
+The writer takes the blocks in start order from a queue of two address
+pairs, and the code bytes of a block may follow the previous table at once.
+It counts the bursts it queues and the bursts that are answered or dropped.
+At the last table line of a block it records the queued count, and the block
+completes when the answered count reaches it. One write ID returns its
+responses in order, and the two counts never differ by more than the queued
+and outstanding bursts, so 6-bit counts are enough.
 
 5.1 Flush and reset
 -------------------
@@ -325,8 +376,13 @@ The bound checkers hold the properties listed below.
    * - ``hd_lane_wr_chk``
      - AXI handshakes hold until taken. Bursts are aligned, at most 16 beats
        long and inside one 4 KB page. Write data follows its address. At
-       most four bursts are outstanding. Completion comes only with nothing
-       outstanding.
+       most four bursts are outstanding. The block queues never overflow, a
+       completion has a recorded block, and the queued and answered counts
+       stay within six bursts of each other.
+   * - ``hd_lane_chk``
+     - A start is taken only with room in the owner queue and with the hull
+       ready. Totals, write completions and owners stay in that order of
+       count. ``done_valid`` holds until taken.
 
 7. Verification
 ===============
@@ -351,7 +407,9 @@ watchdog ends a hung test. The tests run by
      - Random blocks with skewed contexts, all-MPS and all-LPS runs, long
        MPS runs that reach the smallest Qe (15-bit shifts), terminate-all,
        bypass, reset, a flush whose carry turns the buffered byte into
-       0xFF, small areas, and predictable termination (18 tests)
+       0xFF, small areas, predictable termination, and bypass blocks that
+       each hold a raw pass ending on a held 0xFF, with and without
+       predictable termination (20 tests)
    * - ``dv/unit/rdhull``
      - Cumulative distortion in 128-bit arithmetic, Q8 logarithms and the
        hull of the encoder specification. Every table line is compared.
@@ -360,14 +418,17 @@ watchdog ends a hung test. The tests run by
        reports running ahead of lengths (4 tests)
    * - ``dv/unit/lane``
      - The bit-plane model of ``dv/unit/bpc`` feeds the MQ and hull models,
-       and the symbols into ``hd_mq`` are compared with that model. An AXI
-       memory with random stalls and response delays checks every burst and
-       write. Code bytes, pass table and completion are compared after each
-       block.
+       and the symbols into ``hd_mq`` are compared with that model. Blocks
+       are started as soon as the lane takes them, so a block codes while
+       the one before it finishes. An AXI memory with random stalls and
+       response delays checks every burst and write against the areas of
+       its own block. Code bytes, pass table and completion are compared at
+       each completion, which must find no write of its block outstanding.
      - Random blocks of every size and style flag, all-zero blocks, a fifth
        of the blocks with a small area that forces the area stop, and blocks
-       abandoned by a flush or a reset in mid-block (6 tests)
+       abandoned by a flush or a reset in mid-block, which run alone (6
+       tests)
 
-All 28 tests passed at the time of writing. Throughput of the lane on the
+All 30 tests passed at the time of writing. Throughput of the lane on the
 target tiles and the MQ busy figure are not measured here, because they
 depend on the scheduler and the tile.

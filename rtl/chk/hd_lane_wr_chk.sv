@@ -29,7 +29,13 @@ module hd_lane_wr_chk
     input logic                  burst_push,
     input logic                  burst_room,
     input logic                  done,
-    input logic                  beats_left
+    input logic                  mark_valid,
+    input logic                  mark_push,
+    input logic                  mark_room,
+    input logic                  start,
+    input logic                  block_room,
+    input logic [           5:0] queued,
+    input logic [           5:0] retired
 );
 
   logic page_cross;
@@ -71,7 +77,16 @@ module hd_lane_wr_chk
   assert property (disable iff (!rst_n || flush) beat_push |-> beat_room);
   a_burst_room :
   assert property (disable iff (!rst_n || flush) burst_push |-> burst_room);
-  a_done_drained :
-  assert property (done |-> outstanding == '0 && !beats_left);
+  a_block_room :
+  assert property (start |-> block_room);
+  a_mark_room :
+  assert property (mark_push |-> mark_room);
+  a_done_marked :
+  assert property (done |-> mark_valid);
+
+  // Bursts queued and not yet answered stay within the burst queue and the
+  // outstanding limit, so the six-bit counts compare without wrapping.
+  a_tally_bound :
+  assert property (disable iff (!rst_n) 6'(queued - retired) <= 6'(OUTSTANDING + 2));
 
 endmodule

@@ -27,75 +27,95 @@ module hd_lane
 
   hd_sym_if symbols ();
 
-  logic                         start_take;
-  logic                         block_start;
-  logic                         block_busy;
-  logic           [ SLOT_W-1:0] blk_slot;
-  logic           [        3:0] blk_seq;
-  logic           [BLOCK_W-1:0] blk_index;
-  logic signed    [ LOGW_W-1:0] blk_log_weight;
-  logic           [ ADDR_W-1:0] blk_code_addr;
-  logic           [       23:0] blk_code_area;
-  logic           [ ADDR_W-1:0] blk_table_addr;
-  logic                         blk_pterm;
-  logic                         bpc_start_ready;
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [3:0]         seq;
+    logic [BLOCK_W-1:0] index;
+  } owner_t;
 
-  logic                         dist_valid;
-  logic                         dist_ready;
-  hd_dist_t                     dist_data;
-  logic                         zero_planes_valid;
-  logic           [PLANE_W-1:0] zero_planes;
+  typedef struct packed {
+    logic [PASS_W-1:0] passes;
+    logic [LEN_W-1:0]  length;
+    logic              overflow;
+  } totals_t;
 
-  logic                         code_valid;
-  logic                         code_ready;
-  hd_mq_byte_t                  code_data;
-  logic                         len_valid;
-  logic                         len_ready;
-  hd_mq_len_t                   len_data;
+  localparam int unsigned BLOCKS = 2;
+  localparam int unsigned BLOCK_COUNT_W = $clog2(BLOCKS + 1);
 
-  logic                         table_valid;
-  logic                         table_ready;
-  hd_table_line_t               table_line;
-  logic           [ PASS_W-1:0] passes;
-  logic           [  LEN_W-1:0] length;
-  logic                         overflow;
-  logic                         written;
-  logic                         writer_idle;
-  logic                         done_valid_q;
-  hd_blk_done_t                 done_q;
+  logic                               start_take;
+  logic                               block_start;
+  logic                               hull_ready;
+  logic                               writer_ready;
+  logic                               owner_ready;
+  logic                               owner_valid;
+  owner_t                             owner_in;
+  owner_t                             owner_head;
+  logic                               totals_push;
+  totals_t                            totals_in;
+  totals_t                            totals_head;
+  logic                               done_take;
+  logic           [BLOCK_COUNT_W-1:0] written_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // queue state that only the bound checker reads
+  logic           [BLOCK_COUNT_W-1:0] owner_count;
+  logic           [BLOCK_COUNT_W-1:0] totals_count;
+  logic                               totals_room;
+  logic                               totals_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [      BLOCK_W-1:0] blk_index;
+  logic signed    [       LOGW_W-1:0] blk_log_weight;
+  logic           [       ADDR_W-1:0] blk_code_addr;
+  logic           [             23:0] blk_code_area;
+  logic           [       ADDR_W-1:0] blk_table_addr;
+  logic                               blk_pterm;
+  logic                               bpc_start_ready;
+
+  logic                               dist_valid;
+  logic                               dist_ready;
+  hd_dist_t                           dist_data;
+  logic                               zero_planes_valid;
+  logic           [      PLANE_W-1:0] zero_planes;
+
+  logic                               code_valid;
+  logic                               code_ready;
+  hd_mq_byte_t                        code_data;
+  logic                               len_valid;
+  logic                               len_ready;
+  hd_mq_len_t                         len_data;
+
+  logic                               table_valid;
+  logic                               table_ready;
+  hd_table_line_t                     table_line;
+  logic           [       PASS_W-1:0] passes;
+  logic           [        LEN_W-1:0] length;
+  logic                               overflow;
+  logic                               written;
 
   // ---------------------------------------------------------------------------
   // Block ownership
   // ---------------------------------------------------------------------------
 
-  // The next start waits for the completion handshake of the last block
-  assign ctl.start_ready = bpc_start_ready && writer_idle && !block_busy && !flush;
-  assign start_take      = ctl.start_valid && ctl.start_ready;
+  // A block owns the lane from its start to its completion handshake. The
+  // next block starts once the hull has closed the previous one, so the MQ
+  // coder and the hull never hold two blocks, while the previous table and
+  // its write responses may still be outstanding.
+  assign ctl.start_ready = bpc_start_ready && hull_ready && writer_ready && owner_ready &&
+      !block_start && !flush;
+  assign start_take = ctl.start_valid && ctl.start_ready;
+  assign done_take = ctl.done_valid && ctl.done_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      block_busy   <= 1'b0;
-      block_start  <= 1'b0;
-      done_valid_q <= 1'b0;
+      block_start   <= 1'b0;
+      written_count <= '0;
     end else begin
-      block_start <= start_take;
-      if (start_take) begin
-        block_busy <= 1'b1;
-      end else if (ctl.done_valid && ctl.done_ready) begin
-        block_busy <= 1'b0;
-      end
-      if (written) begin
-        done_valid_q <= 1'b1;
-      end else if (ctl.done_ready) begin
-        done_valid_q <= 1'b0;
-      end
+      block_start   <= start_take;
+      written_count <= written_count + BLOCK_COUNT_W'(written) - BLOCK_COUNT_W'(done_take);
     end
   end
 
   always_ff @(posedge clk) begin
     if (start_take) begin
-      blk_slot       <= ctl.blk.slot;
-      blk_seq        <= ctl.blk.seq;
       blk_index      <= ctl.blk.index;
       blk_log_weight <= ctl.blk.log_weight;
       blk_code_addr  <= ctl.blk.code_addr;
@@ -105,20 +125,56 @@ module hd_lane
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (written) begin
-      done_q.slot          <= blk_slot;
-      done_q.seq           <= blk_seq;
-      done_q.index         <= blk_index;
-      done_q.passes        <= passes;
-      done_q.length        <= length;
-      done_q.area_overflow <= overflow;
-    end
-  end
+  assign owner_in.slot  = ctl.blk.slot;
+  assign owner_in.seq   = ctl.blk.seq;
+  assign owner_in.index = ctl.blk.index;
 
-  assign ctl.busy       = block_busy;
-  assign ctl.done_valid = done_valid_q;
-  assign ctl.done       = done_q;
+  hd_fifo #(
+      .WIDTH($bits(owner_t)),
+      .DEPTH(BLOCKS)
+  ) u_owners (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (start_take),
+      .in_ready (owner_ready),
+      .in_data  (owner_in),
+      .out_valid(owner_valid),
+      .out_ready(done_take),
+      .out_data (owner_head),
+      .count    (owner_count)
+  );
+
+  // Totals leave the hull with the last line of their table
+  assign totals_push        = table_valid && table_ready && table_line.last;
+  assign totals_in.passes   = passes;
+  assign totals_in.length   = length;
+  assign totals_in.overflow = overflow;
+
+  hd_fifo #(
+      .WIDTH($bits(totals_t)),
+      .DEPTH(BLOCKS)
+  ) u_totals (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (totals_push),
+      .in_ready (totals_room),
+      .in_data  (totals_in),
+      .out_valid(totals_valid),
+      .out_ready(done_take),
+      .out_data (totals_head),
+      .count    (totals_count)
+  );
+
+  assign ctl.busy               = owner_valid;
+  assign ctl.done_valid         = (written_count != '0);
+  assign ctl.done.slot          = owner_head.slot;
+  assign ctl.done.seq           = owner_head.seq;
+  assign ctl.done.index         = owner_head.index;
+  assign ctl.done.passes        = totals_head.passes;
+  assign ctl.done.length        = totals_head.length;
+  assign ctl.done.area_overflow = totals_head.overflow;
 
   // ---------------------------------------------------------------------------
   // Coding pipeline
@@ -127,22 +183,23 @@ module hd_lane
   hd_bpc #(
       .CB_MAX_LOG2(CB_MAX_LOG2)
   ) u_bpc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .flush            (flush),
-      .idle             (ctl.idle),
-      .fill_valid       (ctl.fill_valid),
-      .fill_addr        (ctl.fill_addr),
-      .fill_data        (ctl.fill_data),
-      .start_valid      (ctl.start_valid && writer_idle && !block_busy && !flush),
-      .start_ready      (bpc_start_ready),
-      .blk              (ctl.blk),
-      .sym              (symbols),
-      .dist_valid       (dist_valid),
-      .dist_ready       (dist_ready),
-      .dist_data        (dist_data),
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .idle(ctl.idle),
+      .fill_valid(ctl.fill_valid),
+      .fill_addr(ctl.fill_addr),
+      .fill_data(ctl.fill_data),
+      .start_valid      (ctl.start_valid && hull_ready && writer_ready && owner_ready &&
+                         !block_start && !flush),
+      .start_ready(bpc_start_ready),
+      .blk(ctl.blk),
+      .sym(symbols),
+      .dist_valid(dist_valid),
+      .dist_ready(dist_ready),
+      .dist_data(dist_data),
       .zero_planes_valid(zero_planes_valid),
-      .zero_planes      (zero_planes)
+      .zero_planes(zero_planes)
   );
 
   hd_mq u_mq (
@@ -165,6 +222,7 @@ module hd_lane
       .clk              (clk),
       .rst_n            (rst_n),
       .flush            (flush),
+      .ready            (hull_ready),
       .start            (block_start),
       .index            (blk_index),
       .log_weight       (blk_log_weight),
@@ -192,6 +250,7 @@ module hd_lane
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
+      .ready      (writer_ready),
       .start      (block_start),
       .code_addr  (blk_code_addr),
       .table_addr (blk_table_addr),
@@ -202,7 +261,6 @@ module hd_lane
       .table_ready(table_ready),
       .table_data (table_line),
       .done       (written),
-      .idle       (writer_idle),
       .axi        (axi)
   );
 

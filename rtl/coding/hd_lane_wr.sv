@@ -8,16 +8,18 @@ module hd_lane_wr
   import hd_mq_pkg::*;
 #(
     parameter int unsigned OUTSTANDING  = 4,
-    parameter int unsigned BUFFER_BEATS = 16
+    parameter int unsigned BUFFER_BEATS = 8,
+    parameter int unsigned BLOCKS       = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
 
-    // block addresses, held from start until done
-    input logic              start,
-    input logic [ADDR_W-1:0] code_addr,
-    input logic [ADDR_W-1:0] table_addr,
+    // block addresses, queued at the block start
+    output logic              ready,
+    input  logic              start,
+    input  logic [ADDR_W-1:0] code_addr,
+    input  logic [ADDR_W-1:0] table_addr,
 
     input  logic        code_valid,
     output logic        code_ready,
@@ -27,8 +29,8 @@ module hd_lane_wr
     output logic           table_ready,
     input  hd_table_line_t table_data,
 
+    // one pulse a block, in start order, after its last write response
     output logic done,
-    output logic idle,
 
     hd_axi_wr_if.client axi
 );
@@ -38,13 +40,19 @@ module hd_lane_wr
   localparam int unsigned BURST_W = $clog2(AXI_LEN_MAX);
   localparam int unsigned OUT_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned BEAT_COUNT_W = $clog2(BUFFER_BEATS + 1);
+  localparam int unsigned BLOCK_COUNT_W = $clog2(BLOCKS + 1);
+  localparam int unsigned TALLY_W = 6;
 
   typedef enum logic [1:0] {
     PHASE_IDLE,
     PHASE_CODE,
-    PHASE_TABLE,
-    PHASE_WAIT
+    PHASE_TABLE
   } phase_e;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] code;
+    logic [ADDR_W-1:0] table_start;
+  } block_addr_t;
 
   typedef struct packed {
     logic [AXI_STRB_W-1:0] strb;
@@ -60,56 +68,76 @@ module hd_lane_wr
   // Declarations
   // ---------------------------------------------------------------------------
 
-  phase_e                    phase;
-  logic   [      ADDR_W-1:0] cursor;
+  phase_e                          phase;
+  logic        [       ADDR_W-1:0] cursor;
+
+  // blocks started and blocks waiting for their responses
+  block_addr_t                     addr_in;
+  block_addr_t                     addr_head;
+  logic                            addr_valid;
+  logic                            addr_pop;
+  logic                            mark_push;
+  logic                            mark_valid;
+  logic        [      TALLY_W-1:0] mark_head;
+  logic        [      TALLY_W-1:0] bursts_queued;
+  logic        [      TALLY_W-1:0] bursts_retired;
+  logic                            burst_dropped;
+  logic                            table_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // room of the block queues, checked by the bound checker
+  logic                            addr_in_ready;
+  logic                            mark_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [BLOCK_COUNT_W-1:0] addr_count;
+  logic        [BLOCK_COUNT_W-1:0] mark_count;
 
   // beat assembly
-  logic   [  AXI_DATA_W-1:0] asm_data;
-  logic   [  AXI_STRB_W-1:0] asm_strb;
-  logic   [   LANE_BITS-1:0] asm_lane;
-  logic                      code_take;
-  logic                      code_byte;
-  logic                      code_break;
+  logic        [   AXI_DATA_W-1:0] asm_data;
+  logic        [   AXI_STRB_W-1:0] asm_strb;
+  logic        [    LANE_BITS-1:0] asm_lane;
+  logic                            code_take;
+  logic                            code_byte;
+  logic                            code_break;
 
   // beat and burst bookkeeping
-  logic                      beat_push;
-  beat_t                     beat_in;
-  logic   [      ADDR_W-1:0] beat_addr;
-  logic                      burst_close;
-  logic                      burst_open;
-  logic   [      ADDR_W-1:0] burst_addr;
-  logic   [     BURST_W-1:0] burst_beats;
-  logic                      burst_full;
-  logic                      beat_ready;
-  logic                      beat_out_valid;
-  logic                      beat_out_ready;
-  beat_t                     beat_out;
+  logic                            beat_push;
+  beat_t                           beat_in;
+  logic        [       ADDR_W-1:0] beat_addr;
+  logic                            burst_close;
+  logic                            burst_open;
+  logic        [       ADDR_W-1:0] burst_addr;
+  logic        [      BURST_W-1:0] burst_beats;
+  logic                            burst_full;
+  logic                            beat_ready;
+  logic                            beat_out_valid;
+  logic                            beat_out_ready;
+  beat_t                           beat_out;
   /* verilator lint_off UNUSEDSIGNAL */
   // occupancy outputs of the shared FIFOs are not needed here
-  logic   [BEAT_COUNT_W-1:0] beat_count;
-  logic   [             1:0] aw_count;
+  logic        [ BEAT_COUNT_W-1:0] beat_count;
+  logic        [              1:0] aw_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      aw_push;
-  burst_t                    aw_in;
-  logic                      aw_ready;
-  logic                      aw_valid;
-  burst_t                    aw_head;
-  logic                      space;
+  logic                            aw_push;
+  burst_t                          aw_in;
+  logic                            aw_ready;
+  logic                            aw_valid;
+  burst_t                          aw_head;
+  logic                            space;
 
   // write data and responses
-  logic                      len_push;
-  logic                      len_room;
-  logic                      len_valid;
-  logic   [     BURST_W-1:0] len_head;
-  logic   [       OUT_W-1:0] len_count;
-  logic   [     BURST_W-1:0] w_beat;
-  logic   [       OUT_W-1:0] outstanding;
-  logic                      bready_q;
-  logic                      aw_hold;
-  logic                      aw_pop;
-  logic                      drop_beat;
-  logic                      discard;
-  logic                      dropping;
+  logic                            len_push;
+  logic                            len_room;
+  logic                            len_valid;
+  logic        [      BURST_W-1:0] len_head;
+  logic        [        OUT_W-1:0] len_count;
+  logic        [      BURST_W-1:0] w_beat;
+  logic        [        OUT_W-1:0] outstanding;
+  logic                            bready_q;
+  logic                            aw_hold;
+  logic                            aw_pop;
+  logic                            drop_beat;
+  logic                            discard;
+  logic                            dropping;
 
   // ---------------------------------------------------------------------------
   // Stream phases
@@ -123,6 +151,7 @@ module hd_lane_wr
   assign code_byte   = code_take && (code_data.kind == CODE_BYTE);
   assign code_break  = code_take && (code_data.kind != CODE_BYTE);
   assign asm_lane    = cursor[LANE_BITS-1:0];
+  assign table_end   = table_valid && table_ready && table_data.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -130,7 +159,7 @@ module hd_lane_wr
     end else begin
       case (phase)
         PHASE_IDLE: begin
-          if (start) begin
+          if (addr_valid) begin
             phase <= PHASE_CODE;
           end
         end
@@ -139,13 +168,8 @@ module hd_lane_wr
             phase <= PHASE_TABLE;
           end
         end
-        PHASE_TABLE: begin
-          if (table_valid && table_ready && table_data.last) begin
-            phase <= PHASE_WAIT;
-          end
-        end
         default: begin
-          if (done) begin
+          if (table_end) begin
             phase <= PHASE_IDLE;
           end
         end
@@ -153,22 +177,81 @@ module hd_lane_wr
     end
   end
 
-  assign done = (phase == PHASE_WAIT) && !burst_open && (aw_count == '0) && !beat_out_valid &&
-      (outstanding == '0);
-
   always_ff @(posedge clk) begin
-    if (phase == PHASE_IDLE && start) begin
-      cursor <= code_addr;
+    if (phase == PHASE_IDLE && addr_valid) begin
+      cursor <= addr_head.code;
     end else if (code_byte) begin
       cursor <= cursor + 1'b1;
     end else if (code_take && code_data.kind == CODE_SEEK) begin
-      cursor <= code_addr + ADDR_W'(code_data.value);
+      cursor <= addr_head.code + ADDR_W'(code_data.value);
     end else if (code_take && code_data.kind == CODE_END) begin
-      cursor <= table_addr;
+      cursor <= addr_head.table_start;
     end else if (table_valid && table_ready) begin
       cursor <= cursor + ADDR_W'(BEAT_BYTES);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Blocks in flight
+  // ---------------------------------------------------------------------------
+
+  // The next block's bytes may follow a table whose responses are still out.
+  // Bursts are counted as queued and as answered or dropped, and a block is
+  // done when the answered count reaches the count after its last burst. One
+  // write ID returns responses in order, and the two counts never differ by
+  // more than the queued and outstanding bursts, so six bits do not wrap
+  // within a block.
+  assign ready = ((BLOCK_COUNT_W + 1)'(addr_count) + (BLOCK_COUNT_W + 1)'(mark_count) <
+      (BLOCK_COUNT_W + 1)'(BLOCKS)) && !dropping;
+  assign addr_in.code = code_addr;
+  assign addr_in.table_start = table_addr;
+  assign addr_pop = table_end;
+  assign mark_push = table_end;
+  assign burst_dropped = dropping && aw_valid && !aw_hold;
+  assign done = mark_valid && (bursts_retired == mark_head);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bursts_queued  <= '0;
+      bursts_retired <= '0;
+    end else begin
+      bursts_queued <= bursts_queued + TALLY_W'(aw_push);
+      bursts_retired <= bursts_retired + TALLY_W'(axi.bvalid && axi.bready) +
+          TALLY_W'(burst_dropped);
+    end
+  end
+
+  hd_fifo #(
+      .WIDTH($bits(block_addr_t)),
+      .DEPTH(BLOCKS)
+  ) u_blocks (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (start),
+      .in_ready (addr_in_ready),
+      .in_data  (addr_in),
+      .out_valid(addr_valid),
+      .out_ready(addr_pop),
+      .out_data (addr_head),
+      .count    (addr_count)
+  );
+
+  hd_fifo #(
+      .WIDTH(TALLY_W),
+      .DEPTH(BLOCKS)
+  ) u_marks (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (mark_push),
+      .in_ready (mark_ready),
+      .in_data  (bursts_queued + TALLY_W'(aw_push)),
+      .out_valid(mark_valid),
+      .out_ready(done),
+      .out_data (mark_head),
+      .count    (mark_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Beat assembly
@@ -213,9 +296,11 @@ module hd_lane_wr
   // Bursts
   // ---------------------------------------------------------------------------
 
-  // A burst closes at 16 beats, ahead of a 4 KB boundary and at every break
-  // in the address sequence.
-  assign burst_full = beat_push && ((burst_open && burst_beats == BURST_W'(AXI_LEN_MAX - 2)) ||
+  // A burst closes when it fills the beat buffer, ahead of a 4 KB boundary
+  // and at every break in the address sequence. The buffer is kept at eight
+  // beats, which covers about a thousand clocks of code bytes, so lane bursts
+  // are shorter than the port allows.
+  assign burst_full = beat_push && ((burst_open && burst_beats == BURST_W'(BUFFER_BEATS - 2)) ||
       (beat_addr[11:LANE_BITS] == '1));
   assign burst_close = burst_full || ((burst_open || beat_push) && (code_break ||
       (table_valid && table_ready && table_data.last)));
@@ -251,7 +336,6 @@ module hd_lane_wr
   // the abandoned block, and the next block waits for it.
   assign dropping  = flush || discard;
   assign drop_beat = dropping && (len_count == '0) && beat_out_valid && !axi.awvalid && !aw_hold;
-  assign idle      = (phase == PHASE_IDLE) && !dropping;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -14,10 +14,11 @@ module hd_rdhull
     input logic rst_n,
     input logic flush,
 
-    // block, held from start until the table is written
-    input logic                      start,
-    input logic        [BLOCK_W-1:0] index,
-    input logic signed [ LOGW_W-1:0] log_weight,
+    // block start, taken only while ready is high
+    output logic                      ready,
+    input  logic                      start,
+    input  logic        [BLOCK_W-1:0] index,
+    input  logic signed [ LOGW_W-1:0] log_weight,
 
     input logic               zero_planes_valid,
     input logic [PLANE_W-1:0] zero_planes,
@@ -38,7 +39,7 @@ module hd_rdhull
     input  logic           table_ready,
     output hd_table_line_t table_line,
 
-    // block totals, valid with the last table line
+    // totals of the table being sent, valid with its last line
     output logic [PASS_W-1:0] passes,
     output logic [ LEN_W-1:0] length,
     output logic              overflow
@@ -49,6 +50,7 @@ module hd_rdhull
   localparam int unsigned LOG_W = 18;
   localparam int unsigned ENTRY_W = $bits(hd_pass_entry_t);
   localparam int unsigned RAM_AW = $clog2(DEPTH);
+  localparam int unsigned TABLES = 2;
   localparam int signed SLOPE_OFFSET = 16384 - 3328;
   localparam logic [SLOPE_W-1:0] SLOPE_MAX = '1;
   localparam logic signed [LOG_W+1:0] SLOPE_HIGH = (LOG_W + 2)'(65535);
@@ -57,16 +59,25 @@ module hd_rdhull
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_FETCH,
+    ST_ADD,
     ST_DIFF,
     ST_LOG,
     ST_SLOPE,
     ST_DECIDE,
     ST_POP,
-    ST_SUMMARY,
-    ST_READ,
-    ST_ENTRY,
-    ST_LINE
+    ST_WALK,
+    ST_MARK,
+    ST_TOP
   } state_e;
+
+  typedef enum logic [2:0] {
+    SEND_IDLE,
+    SEND_SUMMARY,
+    SEND_LOW,
+    SEND_HIGH,
+    SEND_PACK,
+    SEND_LINE
+  } send_e;
 
   typedef struct packed {
     logic [PASS_W-1:0]  pass;
@@ -75,10 +86,24 @@ module hd_rdhull
     logic [D_W-1:0]     distortion;
   } hull_point_t;
 
+  // Pass table entry as kept in a table buffer
   typedef struct packed {
-    logic             term;
-    logic [LEN_W-1:0] length;
-  } pass_word_t;
+    logic [SLOPE_W-1:0] slope;
+    logic               hull;
+    logic               term;
+    logic [LEN_W-1:0]   length;
+  } table_word_t;
+
+  localparam int unsigned WORD_W = $bits(table_word_t);
+
+  typedef struct packed {
+    logic [BLOCK_W-1:0] index;
+    logic [PASS_W-1:0]  hull_points;
+    logic [LEN_W-1:0]   length;
+    logic               overflow;
+    logic [PLANE_W-1:0] zero_planes;
+    logic [PASS_W-1:0]  passes;
+  } table_head_t;
 
   typedef struct packed {
     logic [PLANE_W-1:0] plane;
@@ -90,6 +115,7 @@ module hd_rdhull
   // ---------------------------------------------------------------------------
 
   state_e                           state;
+  logic                             open;
   logic                             take;
   logic                             take_kept;
   logic            [      PASS_W:0] dist_count;
@@ -100,6 +126,7 @@ module hd_rdhull
   dist_word_t                       dist_wr_data;
   logic            [       D_W-1:0] dist_acc;
   logic            [       D_W-1:0] dist_pass;
+  logic            [       D_W-1:0] dist_pass_q;
   logic            [       D_W-1:0] dist_new;
   logic signed     [    DIST_W-1:0] pass_sum;
   logic            [    PASS_W-1:0] pass_index;
@@ -124,29 +151,41 @@ module hd_rdhull
   logic signed     [     LOG_W+1:0] slope_raw;
   logic            [   SLOPE_W-1:0] slope;
   logic            [   SLOPE_W-1:0] slope_q;
+  logic            [      RAM_AW:0] walk_hull;
 
-  // memories
+  // stack memory
   logic                             stack_rd_en;
   logic            [    RAM_AW-1:0] stack_rd_addr;
   hull_point_t                      stack_rd_data;
   logic                             stack_wr_en;
   logic            [    RAM_AW-1:0] stack_wr_addr;
-  logic                             pass_rd_en;
-  logic            [    RAM_AW-1:0] pass_rd_addr;
-  pass_word_t                       pass_rd_data;
-  logic                             pass_wr_en;
-  pass_word_t                       pass_wr_data;
 
-  // table walk
-  logic            [    PASS_W-1:0] walk_pass;
-  logic            [      RAM_AW:0] walk_hull;
-  logic                             walk_half;
-  hd_pass_entry_t                   walk_entry;
-  logic                             walk_is_hull;
-  hd_pass_entry_t                   low_entry;
+  // table buffers
+  logic                             fill_sel;
+  logic                             send_sel;
+  logic            [    TABLES-1:0] table_full;
+  table_head_t                      head          [TABLES];
+  logic                             fill_we;
+  logic            [    RAM_AW-1:0] fill_addr;
+  table_word_t                      fill_word;
+  table_word_t                      fill_mask;
+  logic            [    TABLES-1:0] buf_en;
+  logic            [    TABLES-1:0] buf_we;
+  logic            [    RAM_AW-1:0] buf_addr      [TABLES];
+  table_word_t                      buf_rdata     [TABLES];
+  table_word_t                      send_word;
+
+  // table send
+  send_e                            send;
+  table_head_t                      send_head;
+  logic            [    PASS_W-1:0] send_pass;
+  logic            [    RAM_AW-1:0] send_addr;
+  logic                             send_rd_en;
+  logic                             send_has_high;
+  table_word_t                      low_word;
   logic            [AXI_DATA_W-1:0] line_data;
   logic            [AXI_STRB_W-1:0] line_strb;
-  logic            [    PASS_W-1:0] hull_count;
+  logic                             line_last;
   hd_blk_summary_t                  summary;
 
   // ---------------------------------------------------------------------------
@@ -166,6 +205,34 @@ module hd_rdhull
     return LOG_W'({lead, 8'h00}) + LOG_W'(LT[fraction]);
   endfunction
 
+  function automatic hd_pass_entry_t expand(input table_word_t word);
+    hd_pass_entry_t entry;
+    entry        = '0;
+    entry.slope  = word.slope;
+    entry.hull   = word.hull;
+    entry.term   = word.term;
+    entry.length = word.length;
+    return entry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Block start
+  // ---------------------------------------------------------------------------
+
+  // A block needs a free table buffer from its start, because its pass
+  // entries are written there as the lengths arrive.
+  assign ready = (state == ST_IDLE) && !open && !start && !table_full[fill_sel];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      open <= 1'b0;
+    end else if (start) begin
+      open <= 1'b1;
+    end else if (take && len.last) begin
+      open <= 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Pass intake
   // ---------------------------------------------------------------------------
@@ -176,7 +243,7 @@ module hd_rdhull
   assign dist_ready = 1'b1;
   assign dist_wr_data.plane = dist_data.scale[PLANE_W-1:0];
   assign dist_wr_data.sum = dist_data.sum;
-  assign len_ready          = (state == ST_IDLE) && !start &&
+  assign len_ready          = (state == ST_IDLE) && open && !start &&
       (len.last || (dist_count > (PASS_W + 1)'(len.pass.pass)));
   assign take = len_valid && len_ready;
   assign dist_rd_en = take && !len.last;
@@ -199,13 +266,9 @@ module hd_rdhull
 
   // Refinement sums can be negative, so the sum is sign-extended before the
   // plane weight 4^q is applied.
-  assign pass_sum            = dist_rd_data.sum;
-  assign dist_pass           = D_W'(pass_sum) << {dist_rd_data.plane, 1'b0};
-  assign dist_new            = dist_acc + dist_pass;
-
-  assign pass_wr_en          = take_kept;
-  assign pass_wr_data.term   = len_term;
-  assign pass_wr_data.length = cand_length;
+  assign pass_sum  = dist_rd_data.sum;
+  assign dist_pass = D_W'(pass_sum) << {dist_rd_data.plane, 1'b0};
+  assign dist_new  = dist_acc + dist_pass_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -243,15 +306,12 @@ module hd_rdhull
   always_comb begin
     stack_rd_en   = 1'b0;
     stack_rd_addr = RAM_AW'(stack_size - 1'b1);
-    pass_rd_en    = 1'b0;
-    pass_rd_addr  = RAM_AW'(walk_pass);
     if (state == ST_DECIDE && top_valid && slope_q >= top.slope && stack_size != '0) begin
       stack_rd_en = 1'b1;
     end
-    if (state == ST_READ) begin
-      stack_rd_en   = 1'b1;
+    if (state == ST_WALK) begin
+      stack_rd_en   = (walk_hull < stack_size);
       stack_rd_addr = RAM_AW'(walk_hull);
-      pass_rd_en    = 1'b1;
     end
   end
 
@@ -262,10 +322,9 @@ module hd_rdhull
       stack_size <= '0;
       dist_acc   <= '0;
       pass_index <= '0;
-      walk_pass  <= '0;
       walk_hull  <= '0;
-      walk_half  <= 1'b0;
       overflow_q <= 1'b0;
+      fill_sel   <= 1'b0;
     end else begin
       case (state)
         ST_IDLE: begin
@@ -276,10 +335,8 @@ module hd_rdhull
             pass_index <= '0;
           end else if (take && len.last) begin
             overflow_q <= len.overflow;
-            walk_pass  <= '0;
             walk_hull  <= '0;
-            walk_half  <= 1'b0;
-            state      <= ST_SUMMARY;
+            state      <= ST_WALK;
           end else if (take) begin
             state <= ST_FETCH;
           end
@@ -287,12 +344,13 @@ module hd_rdhull
         ST_FETCH: begin
           state <= ST_IDLE;
           if (take_kept) begin
-            dist_acc   <= dist_new;
             pass_index <= pass_index + 1'b1;
-            if (dist_new > (top_valid ? top.distortion : '0)) begin
-              state <= ST_DIFF;
-            end
+            state      <= ST_ADD;
           end
+        end
+        ST_ADD: begin
+          dist_acc <= dist_new;
+          state    <= (dist_new > (top_valid ? top.distortion : '0)) ? ST_DIFF : ST_IDLE;
         end
         ST_DIFF:  state <= ST_LOG;
         ST_LOG:   state <= ST_SLOPE;
@@ -323,29 +381,16 @@ module hd_rdhull
           top   <= stack_rd_data;
           state <= ST_DIFF;
         end
-        ST_SUMMARY: begin
-          if (table_ready) begin
-            state <= (pass_index == '0) ? ST_IDLE : ST_READ;
-          end
+        ST_WALK: begin
+          state <= (walk_hull < stack_size) ? ST_MARK : ST_TOP;
         end
-        ST_READ:  state <= ST_ENTRY;
-        ST_ENTRY: begin
-          walk_pass <= walk_pass + 1'b1;
-          if (walk_is_hull) begin
-            walk_hull <= walk_hull + 1'b1;
-          end
-          walk_half <= !walk_half;
-          if (!walk_half && (walk_pass + 1'b1) != pass_index) begin
-            state <= ST_READ;
-          end else begin
-            state <= ST_LINE;
-          end
+        ST_MARK: begin
+          walk_hull <= walk_hull + 1'b1;
+          state     <= ST_WALK;
         end
         default: begin
-          if (table_ready) begin
-            walk_half <= 1'b0;
-            state     <= (walk_pass == pass_index) ? ST_IDLE : ST_READ;
-          end
+          fill_sel <= !fill_sel;
+          state    <= ST_IDLE;
         end
       endcase
     end
@@ -356,8 +401,13 @@ module hd_rdhull
     if (take) begin
       cand_length <= len.pass.length;
     end
+    // The weighted sum is registered ahead of the add, to keep the
+    // distortion memory read off the accumulate and compare path.
     if (take_kept) begin
-      cand_pass <= pass_index;
+      cand_pass   <= pass_index;
+      dist_pass_q <= dist_pass;
+    end
+    if (state == ST_ADD) begin
       cand_dist <= dist_new;
     end
     if (state == ST_DIFF) begin
@@ -378,52 +428,164 @@ module hd_rdhull
   end
 
   // ---------------------------------------------------------------------------
-  // Pass table
+  // Table buffers
   // ---------------------------------------------------------------------------
 
-  // Hull points below the top sit in the stack in pass order
-  assign hull_count = PASS_W'(stack_size) + PASS_W'(top_valid);
-  assign walk_is_hull = (walk_hull < stack_size) ? (stack_rd_data.pass == walk_pass) :
-      (top_valid && top.pass == walk_pass);
-
+  // Every kept pass enters the block's buffer with its length and segment
+  // flag. At block end the hull points, which are the stack and the top in
+  // pass order, get their flag and slope by a masked write.
   always_comb begin
-    walk_entry        = '0;
-    walk_entry.length = pass_rd_data.length;
-    walk_entry.term   = pass_rd_data.term;
-    if (walk_is_hull) begin
-      walk_entry.hull  = 1'b1;
-      walk_entry.slope = (walk_hull < stack_size) ? stack_rd_data.slope : top.slope;
+    fill_we   = 1'b0;
+    fill_addr = RAM_AW'(pass_index);
+    fill_word = '0;
+    fill_mask = '1;
+    if (take_kept) begin
+      fill_we          = 1'b1;
+      fill_word.term   = len_term;
+      fill_word.length = cand_length;
+    end else if (state == ST_MARK || (state == ST_TOP && top_valid)) begin
+      fill_we         = 1'b1;
+      fill_addr       = RAM_AW'((state == ST_MARK) ? stack_rd_data.pass : top.pass);
+      fill_word.hull  = 1'b1;
+      fill_word.slope = (state == ST_MARK) ? stack_rd_data.slope : top.slope;
+      fill_mask       = '0;
+      fill_mask.hull  = 1'b1;
+      fill_mask.slope = '1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_ENTRY) begin
-      if (!walk_half) begin
-        low_entry <= walk_entry;
+    if (!rst_n || flush) begin
+      table_full <= '0;
+    end else begin
+      for (int t = 0; t < TABLES; t++) begin
+        if (state == ST_TOP && fill_sel == t[0]) begin
+          table_full[t] <= 1'b1;
+        end else if (table_valid && table_ready && line_last && send_sel == t[0]) begin
+          table_full[t] <= 1'b0;
+        end
       end
-      line_data <= walk_half ? {walk_entry, low_entry} : {ENTRY_W'(0), walk_entry};
-      line_strb <= walk_half ? '1 : AXI_STRB_W'(16'h00ff);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_TOP) begin
+      head[fill_sel].index       <= index;
+      head[fill_sel].hull_points <= PASS_W'(stack_size) + PASS_W'(top_valid);
+      head[fill_sel].length      <= final_length;
+      head[fill_sel].overflow    <= overflow_q;
+      head[fill_sel].zero_planes <= zero_planes_q;
+      head[fill_sel].passes      <= pass_index;
+    end
+  end
+
+  // A buffer is written only while it is being filled and read only while it
+  // is being sent, so the two never meet on one buffer.
+  for (genvar t = 0; t < TABLES; t++) begin : g_table
+    assign buf_we[t]   = fill_we && (fill_sel == t[0]);
+    assign buf_en[t]   = buf_we[t] || (send_rd_en && send_sel == t[0]);
+    assign buf_addr[t] = buf_we[t] ? fill_addr : send_addr;
+
+    hd_ram_1p #(
+        .WIDTH(WORD_W),
+        .DEPTH(DEPTH)
+    ) u_table (
+        .clk  (clk),
+        .en   (buf_en[t]),
+        .we   (buf_we[t]),
+        .addr (buf_addr[t]),
+        .wdata(fill_word),
+        .wmask(fill_mask),
+        .rdata(buf_rdata[t])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table send
+  // ---------------------------------------------------------------------------
+
+  // One summary line, then the kept passes two to a line with the lower pass
+  // in the lower half. A final line with one pass has strobes on its lower
+  // eight bytes only.
+  assign send_head     = head[send_sel];
+  assign send_word     = buf_rdata[send_sel];
+  assign send_has_high = (send_pass + 1'b1) < send_head.passes;
+  assign send_rd_en    = (send == SEND_LOW) || (send == SEND_HIGH && send_has_high);
+  assign send_addr     = RAM_AW'(send_pass) + RAM_AW'(send == SEND_HIGH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      send      <= SEND_IDLE;
+      send_sel  <= 1'b0;
+      send_pass <= '0;
+    end else begin
+      case (send)
+        SEND_IDLE: begin
+          if (table_full[send_sel]) begin
+            send_pass <= '0;
+            send      <= SEND_SUMMARY;
+          end
+        end
+        SEND_SUMMARY: begin
+          if (table_ready) begin
+            if (line_last) begin
+              send_sel <= !send_sel;
+              send     <= SEND_IDLE;
+            end else begin
+              send <= SEND_LOW;
+            end
+          end
+        end
+        SEND_LOW:  send <= SEND_HIGH;
+        SEND_HIGH: send <= SEND_PACK;
+        SEND_PACK: send <= SEND_LINE;
+        default: begin
+          if (table_ready) begin
+            send_pass <= send_pass + PASS_W'(2);
+            if (line_last) begin
+              send_sel <= !send_sel;
+              send     <= SEND_IDLE;
+            end else begin
+              send <= SEND_LOW;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send == SEND_HIGH) begin
+      low_word <= send_word;
+    end
+    if (send == SEND_PACK) begin
+      line_data[ENTRY_W-1:0] <= expand(low_word);
+      line_data[AXI_DATA_W-1:ENTRY_W] <= send_has_high ? expand(send_word) : '0;
+      line_strb <= send_has_high ? '1 : AXI_STRB_W'(16'h00ff);
     end
   end
 
   always_comb begin
     summary             = '0;
-    summary.index       = 32'(index);
-    summary.hull_points = 32'(hull_count);
-    summary.length      = 32'(final_length);
-    summary.flags       = {7'd0, overflow_q};
-    summary.zero_planes = 8'(zero_planes_q);
-    summary.passes      = pass_index;
+    summary.index       = 32'(send_head.index);
+    summary.hull_points = 32'(send_head.hull_points);
+    summary.length      = 32'(send_head.length);
+    summary.flags       = {7'd0, send_head.overflow};
+    summary.zero_planes = 8'(send_head.zero_planes);
+    summary.passes      = send_head.passes;
   end
 
-  assign table_valid     = (state == ST_SUMMARY) || (state == ST_LINE);
-  assign table_line.data = (state == ST_SUMMARY) ? AXI_DATA_W'(summary) : line_data;
-  assign table_line.strb = (state == ST_SUMMARY) ? '1 : line_strb;
-  assign table_line.last = (state == ST_SUMMARY) ? (pass_index == '0) : (walk_pass == pass_index);
+  assign line_last = (send == SEND_SUMMARY) ? (send_head.passes == '0) :
+      ((send_pass + PASS_W'(2)) >= send_head.passes);
 
-  assign passes          = pass_index;
-  assign length          = final_length;
-  assign overflow        = overflow_q;
+  assign table_valid = (send == SEND_SUMMARY) || (send == SEND_LINE);
+  assign table_line.data = (send == SEND_SUMMARY) ? AXI_DATA_W'(summary) : line_data;
+  assign table_line.strb = (send == SEND_SUMMARY) ? '1 : line_strb;
+  assign table_line.last = line_last;
+
+  assign passes = send_head.passes;
+  assign length = send_head.length;
+  assign overflow = send_head.overflow;
 
   // ---------------------------------------------------------------------------
   // Memories
@@ -454,20 +616,6 @@ module hd_rdhull
       .wr_en  (dist_valid),
       .wr_addr(RAM_AW'(dist_count)),
       .wr_data(dist_wr_data),
-      .wr_mask('1)
-  );
-
-  hd_ram_2p #(
-      .WIDTH($bits(pass_word_t)),
-      .DEPTH(DEPTH)
-  ) u_passes (
-      .clk    (clk),
-      .rd_en  (pass_rd_en),
-      .rd_addr(pass_rd_addr),
-      .rd_data(pass_rd_data),
-      .wr_en  (pass_wr_en),
-      .wr_addr(RAM_AW'(pass_index)),
-      .wr_data(pass_wr_data),
       .wr_mask('1)
   );
 

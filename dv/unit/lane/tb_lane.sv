@@ -11,6 +11,25 @@ module tb_lane;
 
   import hd_pkg::*;
 
+  // One block with its models and DRAM areas
+  class lane_block;
+    int          number;
+    bpc_model    bpc;
+    mq_model     mq;
+    rdhull_model hull;
+    int unsigned xcb;
+    int unsigned code_area;
+    int          log_weight;
+    int unsigned area_lo;
+    int unsigned area_hi;
+    int unsigned table_lo;
+    int unsigned table_hi;
+
+    function bit owns(int unsigned addr);
+      return (addr >= area_lo && addr < area_hi) || (addr >= table_lo && addr < table_hi);
+    endfunction
+  endclass
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -68,18 +87,43 @@ module tb_lane;
   typedef struct {
     int unsigned addr;
     int unsigned len;
+    int          owner;
   } burst_t;
 
   byte unsigned    memory              [int unsigned];
   burst_t          bursts              [$];
   longint unsigned b_due               [$];
+  int              b_owner             [$];
+  int              b_current = -1;
   int unsigned     w_beat = 0;
   int              outstanding = 0;
   int              max_outstanding = 0;
-  int unsigned     area_lo;
-  int unsigned     area_hi;
-  int unsigned     table_lo;
-  int unsigned     table_hi;
+  lane_block       in_flight           [$];
+  int              overlapped = 0;
+
+  // block whose areas hold an address, or -1
+  function automatic int owner_of(int unsigned addr);
+    foreach (in_flight[k]) begin
+      if (in_flight[k].owns(addr)) begin
+        return in_flight[k].number;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit writes_pending(int number);
+    foreach (bursts[k]) begin
+      if (bursts[k].owner == number) begin
+        return 1'b1;
+      end
+    end
+    foreach (b_owner[k]) begin
+      if (b_owner[k] == number) begin
+        return 1'b1;
+      end
+    end
+    return axi.bvalid && b_current == number;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -90,14 +134,17 @@ module tb_lane;
       axi.bresp   <= AXI_RESP_OKAY;
       bursts.delete();
       b_due.delete();
+      b_owner.delete();
+      b_current   = -1;
       outstanding = 0;
       w_beat      = 0;
     end else begin
       // address channel
       if (axi.awvalid && axi.awready) begin
         burst_t burst;
-        burst.addr = axi.awaddr;
-        burst.len  = axi.awlen;
+        burst.addr  = axi.awaddr;
+        burst.len   = axi.awlen;
+        burst.owner = owner_of(axi.awaddr);
         if (burst.addr[3:0] != 0 || burst.len > 15 ||
             (burst.addr >> 12) != ((burst.addr + 16 * burst.len) >> 12)) begin
           fail($sformatf("bad burst at %08h length %0d", burst.addr, burst.len + 1));
@@ -120,9 +167,8 @@ module tb_lane;
           if (axi.wstrb[i]) begin
             int unsigned byte_addr;
             byte_addr = addr + i;
-            if (!((byte_addr >= area_lo && byte_addr < area_hi) ||
-                  (byte_addr >= table_lo && byte_addr < table_hi))) begin
-              fail($sformatf("write at %08h outside the block's areas", byte_addr));
+            if (owner_of(byte_addr) != bursts[0].owner || bursts[0].owner < 0) begin
+              fail($sformatf("write at %08h outside its block's areas", byte_addr));
             end
             memory[byte_addr] = axi.wdata[8*i+:8];
           end
@@ -131,6 +177,7 @@ module tb_lane;
           fail("WLAST out of place");
         end
         if (axi.wlast) begin
+          b_owner.push_back(bursts[0].owner);
           void'(bursts.pop_front());
           w_beat = 0;
           b_due.push_back(cycle + 1 + rnd(40));
@@ -146,6 +193,7 @@ module tb_lane;
       end
       if ((!axi.bvalid || axi.bready) && b_due.size() != 0 && b_due[0] <= cycle) begin
         void'(b_due.pop_front());
+        b_current = b_owner.pop_front();
         axi.bvalid <= 1'b1;
       end else if (axi.bready) begin
         axi.bvalid <= 1'b0;
@@ -166,6 +214,7 @@ module tb_lane;
   int unsigned ycb;
   int unsigned code_area;
   int          log_weight;
+  lane_block   coding;
   int          total_passes = 0;
   int          total_bytes = 0;
   int          stopped_blocks = 0;
@@ -241,6 +290,26 @@ module tb_lane;
     hull.run();
   endfunction
 
+  function automatic lane_block new_block(int number);
+    lane_block   blk;
+    int unsigned table_size;
+    make_block(number);
+    blk            = new();
+    blk.number     = number;
+    blk.bpc        = bpc;
+    blk.mq         = mq;
+    blk.hull       = hull;
+    blk.xcb        = xcb;
+    blk.code_area  = code_area;
+    blk.log_weight = log_weight;
+    blk.area_lo    = 32'h1000_0000 + 32'h10000 * number + 16 * rnd(200);
+    blk.area_hi    = blk.area_lo + code_area;
+    blk.table_lo   = 32'h2000_0000 + 32'h1000 * number + 16 * rnd(100);
+    table_size     = 16 + 8 * mq.kept + 8;
+    blk.table_hi   = blk.table_lo + 16 * ((table_size + 15) / 16);
+    return blk;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Symbol monitor
   // ---------------------------------------------------------------------------
@@ -253,10 +322,10 @@ module tb_lane;
   always @(posedge clk) begin
     if (rst_n && u_dut.symbols.valid && u_dut.symbols.ready) begin
       hd_sym_t expected;
-      if (sym_seen >= bpc.syms.size()) begin
+      if (coding == null || sym_seen >= coding.bpc.syms.size()) begin
         fail("symbol past the end of the block");
       end
-      expected = bpc.syms[sym_seen];
+      expected = coding.bpc.syms[sym_seen];
       if (u_dut.symbols.sym !== expected) begin
         fail($sformatf(
              "symbol %0d: got op %0d cx %0d d %0d term %0d reset %0d raw %0d, model op %0d cx %0d d %0d term %0d reset %0d raw %0d",
@@ -283,9 +352,9 @@ module tb_lane;
   // Lane control
   // ---------------------------------------------------------------------------
 
-  task automatic fill_block();
+  task automatic fill_block(lane_block blk);
     int unsigned beats;
-    beats = bpc.height << (xcb - 2);
+    beats = blk.bpc.height << (blk.xcb - 2);
     while (!ctl.idle) begin
       @(negedge clk);
     end
@@ -298,70 +367,81 @@ module tb_lane;
         ctl.fill_valid <= 1'b0;
         @(negedge clk);
       end
-      row = b >> (xcb - 2);
-      col = (b << 2) & ((1 << xcb) - 1);
+      row = b >> (blk.xcb - 2);
+      col = (b << 2) & ((1 << blk.xcb) - 1);
       ctl.fill_valid <= 1'b1;
       ctl.fill_addr  <= 10'(b);
       for (int j = 0; j < 4; j++) begin
-        ctl.fill_data[32*j+:32] <= bpc.coef[row][col+j];
+        ctl.fill_data[32*j+:32] <= blk.bpc.coef[row][col+j];
       end
       @(negedge clk);
     end
     ctl.fill_valid <= 1'b0;
   endtask
 
-  task automatic run_block(int number);
-    hd_blk_t         blk;
-    int unsigned     code_addr;
-    int unsigned     table_addr;
-    int unsigned     table_size;
-    longint unsigned started;
-
-    make_block(number);
-    code_addr  = 32'h1000_0000 + 32'h10000 * number + 16 * rnd(200);
-    table_addr = 32'h2000_0000 + 32'h1000 * number + 16 * rnd(100);
-    table_size = 16 + 8 * mq.kept + 8;
-    area_lo    = code_addr;
-    area_hi    = code_addr + code_area;
-    table_lo   = table_addr;
-    table_hi   = table_addr + 16 * ((table_size + 15) / 16);
-    memory.delete();
-
-    fill_block();
-    sym_seen       = 0;
-    blk            = '0;
-    blk.slot       = SLOT_W'(number % 3);
-    blk.seq        = 4'(number);
-    blk.index      = BLOCK_W'(number * 7);
-    blk.band       = bpc.band;
-    blk.width      = 7'(bpc.width);
-    blk.height     = 7'(bpc.height);
-    blk.xcb        = 3'(xcb);
-    blk.mb         = PLANE_W'(bpc.mb);
-    blk.roi_shift  = 5'(bpc.shift);
-    blk.style      = bpc.style;
-    blk.log_weight = LOGW_W'(log_weight);
-    blk.code_addr  = code_addr;
-    blk.code_area  = 24'(code_area);
-    blk.table_addr = table_addr;
-    ctl.blk         <= blk;
+  task automatic start_block(lane_block blk);
+    hd_blk_t record;
+    record            = '0;
+    record.slot       = SLOT_W'(blk.number % 3);
+    record.seq        = 4'(blk.number);
+    record.index      = BLOCK_W'(blk.number * 7);
+    record.band       = blk.bpc.band;
+    record.width      = 7'(blk.bpc.width);
+    record.height     = 7'(blk.bpc.height);
+    record.xcb        = 3'(blk.xcb);
+    record.mb         = PLANE_W'(blk.bpc.mb);
+    record.roi_shift  = 5'(blk.bpc.shift);
+    record.style      = blk.bpc.style;
+    record.log_weight = LOGW_W'(blk.log_weight);
+    record.code_addr  = blk.area_lo;
+    record.code_area  = 24'(blk.code_area);
+    record.table_addr = blk.table_lo;
+    ctl.blk         <= record;
     ctl.start_valid <= 1'b1;
     while (!ctl.start_ready) begin
       @(negedge clk);
     end
+    if (in_flight.size() != 0) begin
+      overlapped++;
+    end
+    in_flight.push_back(blk);
+    coding   = blk;
+    sym_seen = 0;
     @(negedge clk);
     ctl.start_valid <= 1'b0;
-    started = cycle;
+  endtask
 
-    // a flush or reset in the middle of the block abandons it
-    if ((flush_every != 0 && number % flush_every == flush_every - 1) ||
-        (reset_every != 0 && number % reset_every == reset_every - 1)) begin
+  // Blocks are filled and started as soon as the lane takes them, while
+  // earlier blocks still finish. A block picked for a flush or a reset runs
+  // alone, so the interruption abandons exactly that block.
+  task automatic run_block(int number);
+    lane_block       blk;
+    longint unsigned started;
+    bit              interrupt;
+
+    blk = new_block(number);
+    interrupt = (flush_every != 0 && number % flush_every == flush_every - 1) ||
+        (reset_every != 0 && number % reset_every == reset_every - 1);
+    if (!interrupt) begin
+      fill_block(blk);
+      start_block(blk);
+      last_progress = cycle;
+      return;
+    end
+
+    while (in_flight.size() != 0) begin
+      @(negedge clk);
+    end
+    fill_block(blk);
+    start_block(blk);
+    started = cycle;
+    begin
       int unsigned delay;
       delay = 1 + rnd(1500);
-      while (!ctl.done_valid && cycle - started < delay) begin
+      while (in_flight.size() != 0 && !ctl.done_valid && cycle - started < delay) begin
         @(negedge clk);
       end
-      if (!ctl.done_valid) begin
+      if (in_flight.size() != 0 && !ctl.done_valid) begin
         if (reset_every != 0 && number % reset_every == reset_every - 1) begin
           rst_n <= 1'b0;
           repeat (2 + rnd(4)) @(negedge clk);
@@ -369,36 +449,42 @@ module tb_lane;
         end else begin
           interrupt_flush();
         end
+        in_flight.delete();
+        coding = null;
         interrupted++;
         last_progress = cycle;
-        return;
       end
     end
-
-    // completion only after every write has its response
-    while (!ctl.done_valid) begin
-      if (cycle - started > 400000) begin
-        $display(
-            "lane state: sym v%0d r%0d op%0d | mq in %0d iv %0d cd %0d st %0d | len v%0d r%0d | dist v%0d r%0d | hull st %0d | wr phase %0d code v%0d r%0d table v%0d r%0d | bpc idle %0d",
-            u_dut.symbols.valid, u_dut.symbols.ready, u_dut.symbols.sym.op, u_dut.u_mq.in_valid,
-            u_dut.u_mq.iv_valid, u_dut.u_mq.u_code.cd_valid, u_dut.u_mq.u_code.cd_state,
-            u_dut.len_valid, u_dut.len_ready, u_dut.dist_valid, u_dut.dist_ready,
-            u_dut.u_rdhull.state, u_dut.u_wr.phase, u_dut.code_valid, u_dut.code_ready,
-            u_dut.table_valid, u_dut.table_ready, ctl.idle);
-        fail($sformatf("block %0d did not complete", number));
-      end
+    while (in_flight.size() != 0) begin
       @(negedge clk);
     end
-    if (outstanding != 0 || bursts.size() != 0 || b_due.size() != 0 || axi.bvalid) begin
-      fail($sformatf("block %0d completed with %0d writes outstanding", number, outstanding));
-    end
-    check_block(number);
-    repeat (rnd(5)) @(negedge clk);
-    ctl.done_ready <= 1'b1;
-    @(negedge clk);
-    ctl.done_ready <= 1'b0;
-    last_progress = cycle;
   endtask
+
+  // Completions in start order, each checked against its block's models.
+  // The check runs in the clock that done_valid is seen, before done_ready.
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && !flush && ctl.done_valid && in_flight.size() != 0) begin
+        lane_block blk;
+        blk = in_flight[0];
+        if (writes_pending(blk.number)) begin
+          fail($sformatf("block %0d completed with its writes outstanding", blk.number));
+        end
+        check_block(blk, ctl.done);
+        repeat (rnd(5)) @(negedge clk);
+        if (rst_n && !flush && in_flight.size() != 0 && in_flight[0] == blk) begin
+          ctl.done_ready <= 1'b1;
+          @(negedge clk);
+          ctl.done_ready <= 1'b0;
+          void'(in_flight.pop_front());
+          last_progress = cycle;
+        end
+      end else if (rst_n && !flush && ctl.done_valid) begin
+        fail("completion with no block in the lane");
+      end
+    end
+  end
 
   // Flush is held until the memory side is quiet, as the controller does
   task automatic interrupt_flush();
@@ -429,15 +515,15 @@ module tb_lane;
     return word;
   endfunction
 
-  function automatic void check_block(int number);
-    hd_blk_done_t        done;
-    logic         [63:0] word;
-    int                  final_length;
+  function automatic void check_block(lane_block blk, hd_blk_done_t done);
+    logic [63:0] word;
+    int          final_length;
+    int          number;
 
-    final_length = (mq.kept == 0) ? 0 : mq.lengths[mq.kept-1];
-    done = ctl.done;
-    if (done.index != BLOCK_W'(number * 7) || done.passes != PASS_W'(mq.kept) ||
-        done.length != LEN_W'(final_length) || done.area_overflow != mq.stopped ||
+    number       = blk.number;
+    final_length = (blk.mq.kept == 0) ? 0 : blk.mq.lengths[blk.mq.kept-1];
+    if (done.index != BLOCK_W'(number * 7) || done.passes != PASS_W'(blk.mq.kept) ||
+        done.length != LEN_W'(final_length) || done.area_overflow != blk.mq.stopped ||
         done.slot != SLOT_W'(number % 3) || done.seq != 4'(number)) begin
       fail($sformatf(
            "block %0d: completion passes %0d length %0d overflow %0d, expected %0d %0d %0d",
@@ -445,66 +531,67 @@ module tb_lane;
            done.passes,
            done.length,
            done.area_overflow,
-           mq.kept,
+           blk.mq.kept,
            final_length,
-           mq.stopped
+           blk.mq.stopped
            ));
     end
 
     // code bytes
     for (int i = 0; i < final_length; i++) begin
-      if (read_byte(area_lo + i) != mq.bytes[i]) begin
-        for (int p = 0; p < mq.kept; p++) begin
-          $display("pass %0d: bytes %0d term %0d length %0d", p, mq.pass_count[p], mq.pass_term[p],
-                   mq.lengths[p]);
+      if (read_byte(blk.area_lo + i) != blk.mq.bytes[i]) begin
+        for (int p = 0; p < blk.mq.kept; p++) begin
+          $display("pass %0d: bytes %0d term %0d length %0d", p, blk.mq.pass_count[p],
+                   blk.mq.pass_term[p], blk.mq.lengths[p]);
         end
         for (int j = (i > 6 ? i - 6 : 0); j < i + 6 && j < final_length; j++) begin
-          $display("byte %0d: got %02h expected %02h", j, read_byte(area_lo + j), mq.bytes[j]);
+          $display("byte %0d: got %02h expected %02h", j, read_byte(blk.area_lo + j),
+                   blk.mq.bytes[j]);
         end
         fail($sformatf(
              "block %0d code byte %0d: got %02h, expected %02h",
              number,
              i,
              read_byte(
-                 area_lo + i
+                 blk.area_lo + i
              ),
-             mq.bytes[i]
+             blk.mq.bytes[i]
              ));
       end
     end
 
     // summary
-    word = read_word(table_lo);
-    if (word[7:0] != 8'(mq.kept) || word[15:8] != 8'(bpc.zero_planes) ||
-        word[16] != mq.stopped || word[63:32] != 32'(final_length)) begin
+    word = read_word(blk.table_lo);
+    if (word[7:0] != 8'(blk.mq.kept) || word[15:8] != 8'(blk.bpc.zero_planes) ||
+        word[16] != blk.mq.stopped || word[63:32] != 32'(final_length)) begin
       fail($sformatf("block %0d summary %016h", number, word));
     end
-    word = read_word(table_lo + 8);
-    if (word[31:0] != 32'(hull.hull_points) || word[63:32] != 32'(number * 7)) begin
+    word = read_word(blk.table_lo + 8);
+    if (word[31:0] != 32'(blk.hull.hull_points) || word[63:32] != 32'(number * 7)) begin
       fail($sformatf("block %0d summary hull points and index %016h", number, word));
     end
 
     // pass entries
-    for (int p = 0; p < mq.kept; p++) begin
-      word = read_word(table_lo + 16 + 8 * p);
-      if (word[23:0] != 24'(mq.lengths[p]) || word[24] != mq.pass_term[p] ||
-          word[25] != hull.hull[p] || word[47:32] != 16'(hull.slope[p]) ||
+    for (int p = 0; p < blk.mq.kept; p++) begin
+      word = read_word(blk.table_lo + 16 + 8 * p);
+      if (word[23:0] != 24'(blk.mq.lengths[p]) || word[24] != blk.mq.pass_term[p] ||
+          word[25] != blk.hull.hull[p] || word[47:32] != 16'(blk.hull.slope[p]) ||
           word[63:48] != 16'd0) begin
         fail($sformatf(
              "block %0d pass %0d entry %016h, expected length %0d term %0d hull %0d slope %0d",
              number,
              p,
              word,
-             mq.lengths[p],
-             mq.pass_term[p],
-             hull.hull[p],
-             hull.slope[p]
+             blk.mq.lengths[p],
+             blk.mq.pass_term[p],
+             blk.hull.hull[p],
+             blk.hull.slope[p]
              ));
       end
     end
-    total_passes += mq.kept;
+    total_passes += blk.mq.kept;
     total_bytes += final_length;
-    if (mq.stopped) begin
+    if (blk.mq.stopped) begin
       stopped_blocks++;
     end
   endfunction
@@ -551,10 +638,16 @@ module tb_lane;
     for (int n = 0; n < blocks; n++) begin
       run_block(n);
     end
+    while (in_flight.size() != 0) begin
+      @(negedge clk);
+    end
     $display(
-        "lane: seed %0d, %0d blocks, %0d interrupted, %0d passes, %0d code bytes, %0d stopped blocks, %0d of %0d busy clocks with an MQ pair, up to %0d writes outstanding",
-        seed, blocks, interrupted, total_passes, total_bytes, stopped_blocks, mq_clocks,
-        busy_clocks, max_outstanding);
+        "lane: seed %0d, %0d blocks, %0d started behind another, %0d interrupted, %0d passes, %0d code bytes, %0d stopped blocks, %0d of %0d busy clocks with an MQ pair, up to %0d writes outstanding",
+        seed, blocks, overlapped, interrupted, total_passes, total_bytes, stopped_blocks,
+        mq_clocks, busy_clocks, max_outstanding);
+    if (overlapped == 0 && blocks > 4 && flush_every == 0 && reset_every == 0) begin
+      fail("no block started while another was finishing");
+    end
     $display("TEST PASSED");
     $finish;
   end

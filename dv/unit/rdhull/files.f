@@ -1,5 +1,6 @@
 +incdir+dv/unit/rdhull
 rtl/pkg/hd_pkg.sv
+rtl/lib/hd_ram_1p.sv
 rtl/lib/hd_ram_2p.sv
 rtl/coding/hd_dist_tables_pkg.sv
 rtl/coding/hd_mq_pkg.sv

@@ -34,6 +34,7 @@ module tb_rdhull;
   // DUT
   // ---------------------------------------------------------------------------
 
+  logic                         ready;
   logic                         start;
   logic           [BLOCK_W-1:0] index;
   logic signed    [ LOGW_W-1:0] log_weight;
@@ -56,6 +57,7 @@ module tb_rdhull;
       .clk              (clk),
       .rst_n            (rst_n),
       .flush            (flush),
+      .ready            (ready),
       .start            (start),
       .index            (index),
       .log_weight       (log_weight),
@@ -286,6 +288,9 @@ module tb_rdhull;
 
   task automatic run_block(int block_number);
     @(negedge clk);
+    while (!ready) begin
+      @(negedge clk);
+    end
     number = block_number;
     prepare_block();
     index      = BLOCK_W'(number);
