@@ -21,16 +21,17 @@ of the real run of tile n. The parts of the engine are listed below.
    * - Module
      - Function
    * - ``hd_t2_engine``
-     - Job start, node layout, precinct walk, packet sizes, output mux
+     - Job start, packet sequence, block state, packet sizes, output mux
    * - ``hd_t2_iter``
      - Precinct order of the node layout and packet order of the progression
+   * - ``hd_t2_walk``
+     - Bands and blocks of one precinct, block index and leaf base
    * - ``hd_t2_block``
-     - One block's step of a walk: truncation, header fields, body read
+     - One block's step of a walk: truncation, contribution, body read
    * - ``hd_t2_geom``
      - Block grid of every band and precinct grid of every resolution
-   * - ``hd_t2_hdr``
-     - Tag trees, codeword bits and header bit stuffing, one instance per
-       engine
+   * - ``hd_t2_coder``
+     - Header coder (section 3), one instance per engine
    * - ``hd_t2_fetch``
      - Port B reads of byte ranges with per-beat byte offset and count
 
@@ -47,42 +48,37 @@ the dry run during its search.
    order. Each entry holds the band's code-block cell range, the precinct to
    cell shift and the index k of its first block.
 2. The block summaries are read from the pass tables, one 16-byte beat a
-   block, into the block-state memory. The tag-tree node memory is cleared in
-   parallel, one node a clock.
-3. Every precinct-band of the tile is walked in the order component,
-   resolution, precinct, band. Its tag-tree nodes are placed after those of
-   the previous precinct-band, and the zero bit-plane value of every block
-   is carried up its tree as a running minimum.
-
-Every precinct of one component and resolution is visited in raster order
-by all five progressions, so one node cursor per component and resolution
-finds the nodes of each precinct without a table of precinct bases.
+   block, into the block-state memory. The coder clears its node memories in
+   parallel, one address a clock in every level.
+3. Every precinct-band of the tile is walked, and the zero bit-plane value of
+   every block is carried up its tree as a running minimum.
 
 1.2 Packets
 -----------
 
-A packet is made in up to four walks over the blocks of its precinct, band
-by band and in raster order inside a band.
+``hd_t2_walk`` visits the bands of a precinct in the order LL, HL, LH, HH
+and the blocks of each band in raster order. For every non-empty
+precinct-band it first offers a ``COP_BAND`` operation, which the engine
+passes to the coder, and then one operation a block. The engine takes each
+block through ``hd_t2_block`` and returns to the walk. A packet is made in
+up to three walks.
 
-1. Truncation. A block takes every pass when the layer's ``every_pass`` flag
-   is set. Otherwise its remaining pass entries are read and the block stops
-   at its last hull point whose slope is at least the layer's threshold, or
-   at its point of the previous layer if that is later. A block included for
-   the first time carries the layer index up its inclusion tree.
-2. Header. The first header bit tells whether any block contributes. For a
-   contributing packet each block gets its inclusion bits, its zero
-   bit-plane code on first inclusion, its pass-count codeword, the Lblock
-   increment and one length per codeword segment, as T.800 B.10 gives.
-3. SOP and EPH are inserted around the header when enabled. ``Nsop`` counts
-   the tile's packets from zero.
-4. Body. The code bytes of every contributing block are read from its area
-   and passed on in header order. The reads of a packet are queued one block
-   after another, so read latency is paid once a packet.
-
-A codeword segment ends at every pass entry with the segment bit set and at
-the last pass of the contribution. The header coder works on one node and
-one bit a clock. It pads the header to a byte, and when the last header byte
-is 0xFF it appends a 0x00 byte.
+1. Marking. A block takes every pass when the layer's ``every_pass`` flag is
+   set. Otherwise its remaining pass entries are read and the block stops at
+   its last hull point whose slope is at least the layer's threshold, or at
+   its point of the previous layer if that is later. Every block is sent as
+   ``COP_MARK``, flagged when this layer includes it for the first time.
+2. Header. ``COP_OPEN`` writes SOP and the first header bit, which tells
+   whether any block contributes. For a contributing packet each block is
+   sent as ``COP_CODE``. A block with new passes has its pass entries read
+   into a segment memory first, where a codeword segment ends at every entry
+   with the segment bit set and at the last pass of the contribution, and
+   its contribution then takes one beat a segment. ``COP_CLOSE`` ends the
+   header and writes EPH. ``Nsop`` counts the tile's packets from zero.
+3. Body. Once the last header byte has left the coder, the code bytes of
+   every contributing block are read from its area and passed on in header
+   order. The reads of a packet are queued one block after another, so read
+   latency is paid once a packet.
 
 1.3 Progression orders
 ----------------------
@@ -93,6 +89,8 @@ reference grid, starting at the tile origin and stepping to the next
 multiple of the smallest precinct step of the tile. A packet is emitted at a
 position that starts a precinct of the component and resolution, by the
 test of T.800 B.12.1.3, and the layers of that precinct follow one another.
+The smallest step is reduced over every component and resolution as a tree
+and registered at the job start, so it is off the position step.
 
 1.4 Packet stream
 -----------------
@@ -135,22 +133,244 @@ the packet bytes, over ``hd_pkt_if``. Its signals are listed below.
      - 1
      - The beat is the first of a tile-part
 
-A beat never holds bytes of two packets. Header bytes come one a beat, and
-body beats carry the bytes of one read beat aligned to bit 0.
+A beat never holds bytes of two packets. A header beat holds the bytes of
+one packer step (section 3.3), and body beats carry the bytes of one read
+beat aligned to bit 0.
 
 The allocation from ``hd_rate`` is copied into a one-entry buffer as soon as
 it is offered, and the job of the same tile is taken only while the buffer
 is full. When the engine finishes, the sizes it counted must equal the dry
 run's for every tile-part, which the bound checker asserts.
 
-2. Codestream Writer
+2. Contribution Interface
+=========================
+
+The header coder is shared by the dry run of ``hd_rate`` and the real run of
+``hd_t2``. Each run has a packet iterator, a source of contributions and its
+own coder instance, joined by three interfaces. The iterator walks the
+blocks of each packet's precinct on ``hd_t2_walk_if``, which carries the
+``COP_BAND`` fields and, for every block, its index and position. The source adds each block's
+contribution, from its block state in ``hd_rate`` and from the pass tables
+in ``hd_t2``, and sends it on ``hd_t2_contrib_if``. The coder returns header
+bytes and packet sizes on ``hd_t2_hdr_if``. Every transfer is a valid/ready
+handshake of one operation a clock, and the operations are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Fields
+     - Action
+   * - ``COP_CLEAR``
+     - none
+     - Clears every tag-tree node at tile start, one address a clock in every
+       level memory at once
+   * - ``COP_BAND``
+     - ``width``, ``height``, ``base``
+     - Starts a precinct-band of ``width`` by ``height`` blocks whose leaves
+       start at ``base``
+   * - ``COP_LAYOUT``
+     - ``x``, ``y``, ``zero_planes``
+     - Carries the block's zero bit-planes up its tree as a running minimum
+   * - ``COP_MARK``
+     - ``x``, ``y``, ``first``, ``layer``
+     - Carries the layer up the inclusion tree when ``first`` is set
+   * - ``COP_OPEN``
+     - ``sop``, ``eph``, ``packet``, ``nonempty``
+     - Writes SOP and the first header bit
+   * - ``COP_CODE``
+     - ``x``, ``y``, head and segments
+     - Codes one block's inclusion, zero bit-planes, pass count, Lblock
+       increase and segment lengths
+   * - ``COP_CLOSE``
+     - ``eph``
+     - Pads the header, appends 0x00 after a final 0xFF, writes EPH and
+       reports the packet size
+   * - ``COP_TRIAL``
+     - none
+     - Starts a new trial
+
+Within a band, blocks are sent in raster order, every block in every walk,
+because the coder tracks the tree rows itself. Each tree level has its own
+node memory, so one contribution a clock reads and writes every level of its
+path. The leaves of the precinct-bands of a tile occupy disjoint ranges of
+level 0 from ``base``, and the iterator places them precinct by precinct
+inside each band, so ``base`` is the band's first block index plus the
+blocks of the band before the precinct-band in that order. Level k of a
+precinct-band of n leaves holds at most floor(n (2/3)^k) nodes, because a
+level of one node is the top, so level k starts at floor(``base`` (2/3)^k)
+and no two precinct-bands overlap. A packet is sent as a
+``COP_MARK`` walk over all bands of the precinct, then ``COP_OPEN``, then a
+``COP_CODE`` walk when ``nonempty`` is set, then ``COP_CLOSE``. The inclusion
+bit of a tree node depends on blocks later in raster order, which is why
+every packet needs the marking walk before its code walk.
+
+A contribution head is valid on the beat with ``first`` set. ``included``
+tells that the block was included in an earlier layer, ``new_passes`` is zero
+for a block without new passes, and ``lblock`` is the block's Lblock before
+the packet. ``lblock_need`` is the largest, over the contribution's codeword
+segments, of the bit length of the segment length less floor(log2 p) for a
+segment of p passes. The coder sends max(0, ``lblock_need`` - ``lblock``) ones
+and a zero, and the source keeps max(``lblock``, ``lblock_need``) as the new
+Lblock in its own state. A beat carries up to four segments (``seg_count``),
+each with its byte length and floor(log2 p), oldest first. A contribution of
+n segments takes max(1, ceil(n / 4)) beats, one a clock, and ``last`` marks
+its final beat.
+
+The stuffing after a 0xFF header byte depends on the header bits, not only
+on their count, so the dry run must give the true length of every segment.
+With one segment a contribution the source takes it as the difference of the
+block's cumulative lengths. Under terminate-all or bypass the source reads
+the contribution's pass entries from the pass cache, four a clock, and sends
+the segment ends as they arrive. Its block state holds the terms of the
+closed segments, so ``lblock_need`` is known for the first beat.
+
+With ``trial`` set, a ``COP_MARK`` or ``COP_CODE`` writes its node changes
+to a trial copy tagged with the trial number, which is read back only in the
+same trial. A rejected trial therefore leaves the committed trees unchanged.
+A walk with ``trial`` clear, which is every walk of ``hd_t2`` and the commit
+sweep of ``hd_rate``, writes the committed state. At most 2^18 - 1 trials may
+run between two clears.
+
+The fields of ``hd_t2_hdr_if`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``, ``ready``
+     - 1
+     - Handshake of a beat of header bytes, real run only
+   * - ``data``
+     - 128
+     - Header bytes, the first in bits 7:0
+   * - ``count``
+     - 5
+     - Valid bytes of the beat
+   * - ``done``
+     - 1
+     - One-clock pulse after the last byte of a packet, never stalled
+   * - ``packet``, ``bytes``
+     - 16, 32
+     - Packet index and its SOP, header and EPH bytes
+   * - ``plain``
+     - 32
+     - The same count with the header taken as ceil(bits / 8) bytes, before
+       stuffing
+   * - ``idle``
+     - 1
+     - No operation in flight
+
+3. Header Coder
+===============
+
+``hd_t2_coder`` takes one operation of ``hd_t2_contrib_if`` a clock and
+codes it in a pipeline of 19 register stages. The stages are listed below
+in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - Address
+     - ``hd_t2_coder``
+     - Node address of the block at every tree level
+   * - Levels 12 to 0
+     - ``hd_t2_level``
+     - One tag-tree level of both trees, read, update and write back
+   * - Head
+     - ``hd_t2_coder``
+     - Inclusion code, zero bit-plane code, pass count and Lblock increase
+   * - Segments
+     - ``hd_t2_coder``
+     - Two segment lengths a stage, in two stages
+   * - Pack
+     - ``hd_t2_pack``
+     - Bit packing with stuffing, SOP, padding and EPH, packet size
+
+3.1 Tree levels
+---------------
+
+Each tree level has its own node memory, so a contribution reads and writes
+one node of every level on its path and the next contribution follows a
+clock later. The levels are placed root first, and each passes its running
+lower bound to the level below, as the tag-tree coding of T.800 B.10.2
+requires. A level above the band's top level passes the contribution on
+unchanged. The previous contribution's write reaches the memory in the
+clock the next one reads it, and the two-port macro then returns the old
+word, so every level forwards its last written word.
+
+A node word holds the value, the lower bound and the known flag of the
+inclusion tree and of the zero bit-plane tree. ``COP_LAYOUT`` and
+``COP_MARK`` lower the values, and ``COP_CODE`` advances the lower bounds up
+to the layer for inclusion and up to the value for the zero bit-planes, which
+are coded only on first inclusion.
+
+The node address of level k is floor(``base`` (2/3)^k), computed at
+``COP_BAND`` by a constant multiply, plus the row and column of the block's
+ancestor. The row base of every level is kept in a register and moved by the
+level's width each time the block row crosses a node boundary of that level,
+so no multiplier is used per block. The depths of the level memories are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Nodes
+   * - 0
+     - 4,096
+   * - 1 to 4
+     - 2,730, 1,820, 1,213, 809
+   * - 5 to 8
+     - 539, 359, 239, 159
+   * - 9 to 12
+     - 106, 71, 47, 31
+
+3.2 Header fields
+-----------------
+
+The head stage joins the inclusion bits (a single bit for a block included
+before), the zero bit-plane bits, the pass-count codeword of T.800 Table
+B.4 and the Lblock increase. The two segment stages append each length in
+Lblock + floor(log2 p) bits. A beat holds up to 296 bits.
+
+3.3 Bit packer
+--------------
+
+The packer takes 64 bits of the beat a clock, so a beat of more than 64 bits
+holds the coder for one clock more for every further 64 bits. From the
+pending bits and the new ones it cuts up to ten bytes in order. A byte that
+follows 0xFF takes seven bits behind a zero bit, and such a byte is never
+0xFF, so stuffed bytes never follow each other. ``COP_OPEN`` writes SOP
+before its bit, and ``COP_CLOSE`` pads the last byte with zeros, appends
+0x00 when the header ends with 0xFF and writes EPH. The packet's SOP, header
+and EPH bytes are then reported on ``hd_t2_hdr_if``.
+
+The output is a register with a valid/ready handshake. The whole pipeline
+advances together and stalls while the output is held or a long beat is
+being packed. With ``DRY`` set the bytes are counted and never offered.
+
+3.4 Trials
+----------
+
+With ``TRIAL`` set, each node word also holds a trial copy and an 18-bit
+trial tag, and the coder keeps a trial number that ``COP_TRIAL`` advances and
+``COP_CLEAR`` resets. Both engines are built without it, because every dry
+run of the present rate stage starts from ``COP_CLEAR``.
+
+4. Codestream Writer
 ====================
 
 ``hd_cs`` writes every marker segment of the tile, the tile-part headers and
 the packet bytes, in order, to ``OUT_ADDR``. The markers are built from the
 descriptor as the encoder specification, section 12, prescribes.
 
-2.1 Headers
+4.1 Headers
 -----------
 
 The first tile of an image writes SOC, SIZ, COD, COC, QCD, QCC and RGN.
@@ -170,7 +390,7 @@ A header is built in three phases.
 The tile's ``TNsot`` is the plan's tile-part count. EOC follows the last
 tile-part of a tile with the last-tile flag.
 
-2.2 Output
+4.2 Output
 ----------
 
 Bytes are packed into 16-byte words, in a 32-byte holding register, and the
@@ -201,7 +421,7 @@ the last B response, with the fields below.
    * - ``EOC``
      - Last tile and no overflow
 
-3. Ports
+5. Ports
 ========
 
 The ports of the two units are listed below. Every unit also has ``clk``,
@@ -251,7 +471,7 @@ The engine's reader queues up to eight byte ranges, keeps a 32-beat buffer
 and issues a burst only with room for all of its beats, so ``RREADY`` is
 never low while read data is offered.
 
-4. Memories
+6. Memories
 ===========
 
 The memories of one engine are listed below. ``hd_rate`` and ``hd_t2`` each
@@ -264,8 +484,8 @@ hold one set.
      - Size
      - Wrapper
    * - Tag-tree nodes
-     - 8,192 x 24 bits
-     - ``hd_ram_1p``
+     - 13 level memories, 12,219 x 24 bits in all (section 3.1)
+     - ``hd_ram_2p``
    * - Block state
      - 4,096 x 83 bits
      - ``hd_ram_2p``
@@ -276,12 +496,14 @@ hold one set.
      - 72 entries in flops
      - none
 
-A node word holds the value, the lowest known value and the known flag of
-both trees. A block-state word holds the block's pass count, zero
-bit-planes, Lblock, and the passes and length sent before and in the current
-layer.
+A node word holds the value, the lower bound and the known flag of both
+trees, and with ``TRIAL`` also a trial copy and its tag, 66 bits. A
+block-state word holds the block's pass count, zero bit-planes, Lblock, and
+the passes and length sent before and in the current layer. The level
+memories hold 12,219 nodes against the 8,192 of a single node memory,
+because each level is sized for its own worst case.
 
-5. Verification
+7. Verification
 ===============
 
 ``dv/unit/t2`` runs ``hd_rate`` and ``hd_t2`` on random tiles against a
@@ -323,6 +545,9 @@ initial state.
    * - ``t2_stuff_last_s7``
      - Header whose last byte is 0xFF, 0x00 appended
      - pass
+   * - ``t2_full_tile_s13``
+     - 4,096 blocks of up to three passes in one tile
+     - pass
    * - ``t2_reset_*``
      - Reset during the dry run, during a body and in the first clock of a
        tile, then the tile again
@@ -345,11 +570,19 @@ initial state.
      - Reset in a tile header and in a body, then the tile again
      - pass
 
-The throughput of the packet stage against the tile period has not been
-measured on the target tiles. Header coding costs four to five clocks a tree
-node and one clock a bit. A block's pass entries are requested when its step
-starts, so their read overlaps its tag-tree codes but not the previous
-block's step. The body moves at most one read beat a clock. On the full-tile
-test (4,096 blocks of up to three passes, 607,212 bytes) the dry run and the
-real run together take 1.03 million clocks with a read latency of one clock
-and 1.17 million with a random latency of up to 100 clocks.
+The bound checkers assert that the real run produces the tile-part sizes of
+the final dry run, and the testbench compares every real header with its
+dry-run size. ``hd_t2_coder_chk`` asserts the handshakes of the coder, that
+a clear never meets a tree operation in flight, and the stuffing rule over
+the header byte stream outside SOP and EPH. No test drives the coder with
+``TRIAL`` set, and the fill records of the rate stage are not applied by
+``hd_t2`` in this build.
+
+The coder takes one contribution a clock, but the engine still steps one
+block at a time and reads the block's pass entries from port B in its step,
+so the packet stage is limited by the engine, not by the coder. On
+``t2_full_tile_s13`` (4,096 blocks of up to three passes, 544,627 bytes, 30%
+stalls and 20-clock read latency) the dry run and the real run together take
+425,237 clocks (``make test T=t2_full_tile_s13``). The throughput against the
+tile period has not been measured on the target tiles.
+

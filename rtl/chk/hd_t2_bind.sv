@@ -29,3 +29,19 @@ bind hd_t2 hd_t2_chk u_chk (
     .real_parts (real_parts),
     .real_bytes (real_bytes)
 );
+
+bind hd_t2_coder hd_t2_coder_chk u_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in.valid),
+    .in_ready (in.ready),
+    .in_op    (in.op),
+    .tree_busy(tree_busy),
+    .clearing (clearing),
+    .out_valid(out.valid),
+    .out_ready(out.ready),
+    .out_data (out.data),
+    .out_count(out.count),
+    .idle     (out.idle)
+);

@@ -14,7 +14,6 @@ module hd_t2_block
     input  logic                           flush,
     input  logic                           start,
     input  logic          [           1:0] mode,
-    input  logic          [           4:0] layer,
     input  logic                           every,
     input  logic          [     SLOPE_W:0] threshold,
     input  hd_blk_state_t                  blk_in,
@@ -23,9 +22,9 @@ module hd_t2_block
     output logic                           done,
     output hd_blk_state_t                  blk,
     output logic          [     LEN_W-1:0] body_add,
-    output logic                           cmd_valid,
-    input  logic                           cmd_ready,
-    output hd_hdr_cmd_t                    cmd,
+    output logic                           contrib_valid,
+    input  logic                           contrib_ready,
+    output hd_contrib_t                    contrib,
     output logic                           req_valid,
     input  logic                           req_ready,
     output logic          [    ADDR_W-1:0] req_addr,
@@ -54,21 +53,20 @@ module hd_t2_block
     ST_DONE
   } state_e;
 
-  state_e       state;
-  logic   [1:0] step;
-  logic         included;
-  logic         now;
-  logic         every_step;
-  logic         cmd_fire;
-  logic         req_sent;
-  logic         req_fire;
+  state_e state;
+  logic   included;
+  logic   now;
+  logic   every_step;
+  logic   contrib_fire;
+  logic   req_sent;
+  logic   req_fire;
 
-  assign included   = blk.done_passes != '0;
-  assign now        = blk.new_passes > blk.done_passes;
-  assign every_step = every || (blk.passes == blk.done_passes);
-  assign cmd_fire   = cmd_valid && cmd_ready;
-  assign req_fire   = req_valid && req_ready;
-  assign done       = state == ST_DONE;
+  assign included     = blk.done_passes != '0;
+  assign now          = blk.new_passes > blk.done_passes;
+  assign every_step   = every || (blk.passes == blk.done_passes);
+  assign contrib_fire = contrib_valid && contrib_ready;
+  assign req_fire     = req_valid && req_ready;
+  assign done         = state == ST_DONE;
 
   // ---------------------------------------------------------------------------
   // Pass entries and codeword segments
@@ -122,7 +120,7 @@ module hd_t2_block
   ) u_segments (
       .clk    (clk),
       .rd_en  (1'b1),
-      .rd_addr(seg_emit - 1'b1),
+      .rd_addr(seg_emit),
       .rd_data(seg_rd_data),
       .wr_en  ((state == ST_SEG_FETCH) && beat_valid && entry_closes),
       .wr_addr(seg_total),
@@ -135,59 +133,40 @@ module hd_t2_block
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    cmd       = '0;
-    cmd_valid = 1'b0;
+    contrib             = '0;
+    contrib.op          = COP_CODE;
+    contrib.first       = 1'b1;
+    contrib.last        = 1'b1;
+    contrib.included    = included;
+    contrib.new_passes  = blk.new_passes - blk.done_passes;
+    contrib.zero_planes = blk.zero_planes;
+    contrib.lblock      = blk.lblock;
+    contrib.lblock_need = blk.lblock;
+    contrib_valid       = 1'b0;
     case (state)
       ST_ACT: begin
         if (mode == MODE_ZBP) begin
-          cmd.op    = HOP_MIN;
-          cmd.zbp   = 1'b1;
-          cmd.value = blk.zero_planes;
-          cmd_valid = 1'b1;
+          contrib.op    = COP_LAYOUT;
+          contrib_valid = 1'b1;
         end else if (mode == MODE_HDR) begin
-          case (step)
-            2'd0: begin
-              if (included) begin
-                cmd.op    = HOP_BITS;
-                cmd.bits  = BITS_W'(now);
-                cmd.count = 6'd1;
-              end else begin
-                cmd.op    = HOP_CODE;
-                cmd.value = ZBP_VALUE_W'(layer) + 1'b1;
-              end
-              cmd_valid = 1'b1;
-            end
-            2'd1: begin
-              cmd.op    = HOP_CODE;
-              cmd.zbp   = 1'b1;
-              cmd.value = ZBP_NONE;
-              cmd_valid = !included;
-            end
-            2'd2: begin
-              {cmd.bits, cmd.count} = pass_code(blk.new_passes - blk.done_passes);
-              cmd.op    = HOP_BITS;
-              cmd_valid = 1'b1;
-            end
-            default: ;
-          endcase
+          contrib_valid = !now;
         end
       end
+      // every block is marked, so that the coder can follow the rows
       ST_INCL_MIN: begin
-        cmd.op    = HOP_MIN;
-        cmd.value = ZBP_VALUE_W'(layer);
-        cmd_valid = !included && (blk.new_passes != '0);
+        contrib.op    = COP_MARK;
+        contrib.first = !included && (blk.new_passes != '0);
+        contrib_valid = 1'b1;
       end
+      // one segment a beat, the head on the first
       ST_SEG_EMIT: begin
-        cmd.op = HOP_BITS;
-        if (seg_emit == '0) begin
-          cmd.bits  = BITS_W'(((33'd1 << (seg_lblock - blk.lblock)) - 33'd1) << 1);
-          cmd.count = BITS_COUNT_W'(seg_lblock - blk.lblock) + 1'b1;
-          cmd_valid = 1'b1;
-        end else begin
-          cmd.bits  = BITS_W'(seg_rd_data[LEN_W-1:0]);
-          cmd.count = BITS_COUNT_W'(seg_lblock) + BITS_COUNT_W'(seg_rd_data[LEN_W+2:LEN_W]);
-          cmd_valid = !seg_read_pending;
-        end
+        contrib.first         = seg_emit == '0;
+        contrib.last          = seg_emit + 1'b1 == seg_total;
+        contrib.lblock_need   = seg_lblock;
+        contrib.seg_count     = SEG_W'(1);
+        contrib.seg_length[0] = seg_rd_data[LEN_W-1:0];
+        contrib.seg_log2[0]   = seg_rd_data[LEN_W+2:LEN_W];
+        contrib_valid         = !seg_read_pending;
       end
       default: ;
     endcase
@@ -221,7 +200,6 @@ module hd_t2_block
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state            <= ST_IDLE;
-      step             <= '0;
       req_sent         <= 1'b0;
       body_add         <= '0;
       seg_read_pending <= 1'b0;
@@ -231,7 +209,6 @@ module hd_t2_block
         ST_IDLE: begin
           if (start) begin
             blk      <= blk_in;
-            step     <= '0;
             req_sent <= 1'b0;
             body_add <= '0;
             state    <= ST_ACT;
@@ -241,7 +218,7 @@ module hd_t2_block
         ST_ACT: begin
           case (mode)
             MODE_ZBP: begin
-              if (cmd_fire) begin
+              if (contrib_fire) begin
                 state <= ST_DONE;
               end
             end
@@ -260,10 +237,14 @@ module hd_t2_block
               end
             end
 
-            // The pass entries are requested first, so the read overlaps the
-            // inclusion, zero bit-plane and pass-count codes.
+            // a block without new passes is one beat, else its pass
+            // entries are read for the segments
             MODE_HDR: begin
-              if (req_fire) begin
+              if (!now) begin
+                if (contrib_fire) begin
+                  state <= ST_DONE;
+                end
+              end else if (req_fire) begin
                 req_sent   <= 1'b1;
                 scan_pass  <= blk.done_passes;
                 scan_end   <= blk.new_passes;
@@ -272,17 +253,7 @@ module hd_t2_block
                 seg_start  <= blk.done_length;
                 seg_lblock <= blk.lblock;
                 entry_half <= 1'b0;
-              end
-              if (step == 2'd3) begin
-                if (req_sent) begin
-                  state <= ST_SEG_FETCH;
-                end
-              end else if (cmd_fire || !cmd_valid) begin
-                if (step == 2'd0 && !now) begin
-                  state <= ST_DONE;
-                end else begin
-                  step <= step + 1'b1;
-                end
+                state      <= ST_SEG_FETCH;
               end
             end
 
@@ -317,7 +288,7 @@ module hd_t2_block
         end
 
         ST_INCL_MIN: begin
-          if (cmd_fire || !cmd_valid) begin
+          if (contrib_fire) begin
             state <= ST_DONE;
           end
         end
@@ -340,7 +311,7 @@ module hd_t2_block
             if (entry_final) begin
               blk.new_length   <= entry.length;
               seg_emit         <= '0;
-              seg_read_pending <= 1'b0;
+              seg_read_pending <= 1'b1;
               state            <= ST_SEG_EMIT;
             end
           end
@@ -348,9 +319,9 @@ module hd_t2_block
 
         ST_SEG_EMIT: begin
           seg_read_pending <= 1'b0;
-          if (cmd_fire) begin
+          if (contrib_fire) begin
             seg_read_pending <= 1'b1;
-            if (seg_emit == seg_total) begin
+            if (contrib.last) begin
               blk.lblock <= seg_lblock;
               body_add   <= blk.new_length - blk.done_length;
               if (DRY) begin

@@ -30,9 +30,6 @@ module hd_t2_engine
            hd_axi_rd_if.client                             axi
 );
 
-  localparam int unsigned RESOLUTIONS = LEVELS_LIMIT + 1;
-  localparam int unsigned CR = COMPS_MAX * RESOLUTIONS;
-
   typedef enum logic [5:0] {
     ST_IDLE,
     ST_GEOM,
@@ -40,21 +37,13 @@ module hd_t2_engine
     ST_PRE_WAIT,
     ST_PKT_WAIT,
     ST_PKT_SETUP,
-    ST_SOP,
-    ST_HDR_START,
+    ST_OPEN,
     ST_FLUSH,
     ST_FLUSH_WAIT,
-    ST_EPH,
     ST_PKT_DONE,
     ST_PARTS,
     ST_WALK_START,
-    ST_BAND,
-    ST_TREE_START,
-    ST_TREE,
-    ST_BAND_END,
-    ST_ROW,
-    ST_ROW_BASE,
-    ST_BLOCK,
+    ST_WALK,
     ST_READ,
     ST_LOAD_BLOCK,
     ST_ACT,
@@ -89,13 +78,14 @@ module hd_t2_engine
   logic            [           1:0]            it_band;
   logic            [    GRID_W-1:0]            it_px;
   logic            [    GRID_W-1:0]            it_py;
+  // the precinct index is kept for packet traces
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [    PREC_W-1:0]            it_prec;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                        geom_ready;
   logic                                        geom_started;
   hd_band_grid_t                               band;
   hd_res_grid_t                                res;
-  logic            [           4:0]            cr_index;
-  logic                                        last_band;
 
   hd_t2_geom u_geom (
       .clk     (clk),
@@ -138,39 +128,71 @@ module hd_t2_engine
       .it_prec  (it_prec)
   );
 
-  assign cr_index  = 5'(int'(it_comp) * RESOLUTIONS + int'(it_res));
-  assign last_band = (it_band == 2'd2) || (it_res == '0);
+  // ---------------------------------------------------------------------------
+  // Precinct walk
+  // ---------------------------------------------------------------------------
+
+  hd_t2_walk_if walk ();
+
+  logic                      walk_start;
+  logic                      walk_done;
+  logic                      walk_block;
+  hd_coder_op_e              walk_op;
+  logic         [CELL_W-1:0] block_x;
+  logic         [CELL_W-1:0] block_y;
+
+  always_comb begin
+    case (mode)
+      MODE_ZBP:  walk_op = COP_LAYOUT;
+      MODE_INCL: walk_op = COP_MARK;
+      default:   walk_op = COP_CODE;
+    endcase
+  end
+
+  hd_t2_walk u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .start      (walk_start),
+      .with_band  (mode != MODE_BODY),
+      .block_op   (walk_op),
+      .single_band(it_res == '0),
+      .px         (it_px),
+      .py         (it_py),
+      .sel_band   (it_band),
+      .band       (band),
+      .walk       (walk),
+      .done       (walk_done)
+  );
+
+  // bands go straight to the coder, blocks wait for the block step
+  assign walk_start = state == ST_WALK_START;
+  assign walk_block = (state == ST_WALK) && walk.valid && (walk.op != COP_BAND);
+  assign walk.ready = (state == ST_WALK) && ((walk.op != COP_BAND) || contrib.ready);
 
   // ---------------------------------------------------------------------------
   // Header coder, block state and reader
   // ---------------------------------------------------------------------------
 
-  logic               hdr_cmd_valid;
-  logic               hdr_cmd_ready;
-  hd_hdr_cmd_t        hdr_cmd;
-  hd_tree_t           tree;
-  logic               hdr_out_valid;
-  logic               hdr_out_ready;
-  logic        [ 7:0] hdr_out_byte;
-  logic               hdr_count_clear;
-  logic        [31:0] hdr_bytes;
-  logic               hdr_idle;
+  hd_t2_contrib_if contrib ();
+  hd_t2_hdr_if hdr ();
 
-  hd_t2_hdr u_hdr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .cmd_valid  (hdr_cmd_valid),
-      .cmd_ready  (hdr_cmd_ready),
-      .cmd        (hdr_cmd),
-      .tree       (tree),
-      .out_valid  (hdr_out_valid),
-      .out_ready  (hdr_out_ready),
-      .out_byte   (hdr_out_byte),
-      .count_clear(hdr_count_clear),
-      .byte_count (hdr_bytes),
-      .idle       (hdr_idle)
+  logic        hdr_idle;
+  logic [31:0] hdr_bytes;
+  logic        hdr_done_seen;
+
+  hd_t2_coder #(
+      .DRY  (DRY),
+      .TRIAL(1'b0)
+  ) u_hdr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in   (contrib),
+      .out  (hdr)
   );
+
+  assign hdr_idle = hdr.idle;
 
   logic                        blk_rd_en;
   hd_blk_state_t               blk_rd_data;
@@ -225,54 +247,29 @@ module hd_t2_engine
   // Walk state
   // ---------------------------------------------------------------------------
 
-  logic            [    BLOCK_W:0]             load_issued;
-  logic            [    BLOCK_W:0]             load_done;
-  logic            [   ADDR_W-1:0]             load_addr;
-  logic                                        clear_sent;
+  logic            [    BLOCK_W:0]       load_issued;
+  logic            [    BLOCK_W:0]       load_done;
+  logic            [   ADDR_W-1:0]       load_addr;
+  logic                                  clear_sent;
   // only the pass count and zero bit-planes of a summary are needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_blk_summary_t                             summary;
+  hd_blk_summary_t                       summary;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [   GRID_W-1:0]             cell_x0;
-  logic            [   GRID_W-1:0]             cell_x1;
-  logic            [   GRID_W-1:0]             cell_y0;
-  logic            [   GRID_W-1:0]             cell_y1;
-  logic            [   GRID_W-1:0]             cell_x;
-  logic            [   GRID_W-1:0]             cell_y;
-  logic            [  BLOCK_W-1:0]             row_k;
-  logic            [   CELL_W-1:0]             tree_w;
-  logic            [   CELL_W-1:0]             tree_h;
-  logic            [     NODE_W:0]             tree_nodes;
-  logic            [     NODE_W:0]             node_alloc;
-  logic            [     NODE_W:0]             prec_base;
-  logic            [     NODE_W:0]             prec_nodes;
-  logic            [       CR-1:0][  NODE_W:0] res_node_base;
-  logic            [       CR-1:0][  NODE_W:0] res_cursor;
-  logic            [       CR-1:0][  NODE_W:0] res_last_nodes;
-  logic            [       CR-1:0][PREC_W-1:0] res_last_prec;
-  logic                                        any_new;
-  logic            [         31:0]             body_bytes;
-  logic            [         15:0]             packet_index;
-  logic            [   PART_W-1:0]             last_part;
-  logic                                        first_packet;
-  logic                                        part_pending;
-  logic            [PARTS_MAX-1:0]             part_used;
-  logic            [PARTS_MAX-1:0][      31:0] bin_bytes;
-  logic            [   PART_W-1:0]             bin;
-  logic            [   PART_W-1:0]             bin_scan;
-  logic            [  GRID_W+15:0]             span_x0;
-  logic            [  GRID_W+15:0]             span_x1;
-  logic            [  GRID_W+15:0]             span_y0;
-  logic            [  GRID_W+15:0]             span_y1;
-  logic            [         31:0]             packet_bytes;
+  logic                                  any_new;
+  logic            [         31:0]       body_bytes;
+  logic            [         15:0]       packet_index;
+  logic            [   PART_W-1:0]       last_part;
+  logic                                  first_packet;
+  logic                                  part_pending;
+  logic            [PARTS_MAX-1:0]       part_used;
+  logic            [PARTS_MAX-1:0][31:0] bin_bytes;
+  logic            [   PART_W-1:0]       bin;
+  logic            [   PART_W-1:0]       bin_scan;
+  logic            [         31:0]       packet_bytes;
 
   assign summary = hd_blk_summary_t'(fetch_data);
   assign packet_bytes = hdr_bytes + body_bytes + (job_q.sop ? 32'd6 : 32'd0) +
                         (job_q.eph ? 32'd2 : 32'd0);
-  assign span_x0 = (GRID_W + 16)'(it_px) << band.xshift;
-  assign span_x1 = (GRID_W + 16)'(it_px + 1'b1) << band.xshift;
-  assign span_y0 = (GRID_W + 16)'(it_py) << band.yshift;
-  assign span_y1 = (GRID_W + 16)'(it_py + 1'b1) << band.yshift;
 
   assign bin = !job_q.tp_split ? '0 :
                (job_q.prog == PROG_LRCP) ? PART_W'(it_layer) :
@@ -283,49 +280,47 @@ module hd_t2_engine
   // Block step
   // ---------------------------------------------------------------------------
 
-  logic                        unit_done;
-  logic          [BLOCK_W-1:0] row_product;
-  hd_blk_state_t               blk;
-  logic          [  LEN_W-1:0] unit_body;
-  logic                        unit_cmd_valid;
-  hd_hdr_cmd_t                 unit_cmd;
-  logic                        unit_req_valid;
-  logic          [ ADDR_W-1:0] unit_req_addr;
-  logic          [  LEN_W-1:0] unit_req_bytes;
-  logic                        unit_take;
-  logic          [ ADDR_W-1:0] table_addr;
-  logic          [ ADDR_W-1:0] code_addr;
+  logic                       unit_done;
+  hd_blk_state_t              blk;
+  logic          [ LEN_W-1:0] unit_body;
+  logic                       unit_contrib_valid;
+  hd_contrib_t                unit_contrib;
+  logic                       unit_req_valid;
+  logic          [ADDR_W-1:0] unit_req_addr;
+  logic          [ LEN_W-1:0] unit_req_bytes;
+  logic                       unit_take;
+  logic          [ADDR_W-1:0] table_addr;
+  logic          [ADDR_W-1:0] code_addr;
 
 
   hd_t2_block #(
       .DRY(DRY)
   ) u_block (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .start     (state == ST_LOAD_BLOCK),
-      .mode      (2'(mode)),
-      .layer     (it_layer),
-      .every     (every_q[it_layer[3:0]]),
-      .threshold (threshold_q[it_layer[3:0]]),
-      .blk_in    (blk_rd_data),
-      .table_addr(table_addr),
-      .code_addr (code_addr),
-      .done      (unit_done),
-      .blk       (blk),
-      .body_add  (unit_body),
-      .cmd_valid (unit_cmd_valid),
-      .cmd_ready (hdr_cmd_ready && state == ST_ACT),
-      .cmd       (unit_cmd),
-      .req_valid (unit_req_valid),
-      .req_ready (fetch_req_ready && state == ST_ACT),
-      .req_addr  (unit_req_addr),
-      .req_bytes (unit_req_bytes),
-      .beat_valid(fetch_valid && state == ST_ACT),
-      .beat_take (unit_take),
-      .beat_data (fetch_data),
-      .beat_lo   (fetch_lo),
-      .beat_count(fetch_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .start        (state == ST_LOAD_BLOCK),
+      .mode         (2'(mode)),
+      .every        (every_q[it_layer[3:0]]),
+      .threshold    (threshold_q[it_layer[3:0]]),
+      .blk_in       (blk_rd_data),
+      .table_addr   (table_addr),
+      .code_addr    (code_addr),
+      .done         (unit_done),
+      .blk          (blk),
+      .body_add     (unit_body),
+      .contrib_valid(unit_contrib_valid),
+      .contrib_ready(contrib.ready && state == ST_ACT),
+      .contrib      (unit_contrib),
+      .req_valid    (unit_req_valid),
+      .req_ready    (fetch_req_ready && state == ST_ACT),
+      .req_addr     (unit_req_addr),
+      .req_bytes    (unit_req_bytes),
+      .beat_valid   (fetch_valid && state == ST_ACT),
+      .beat_take    (unit_take),
+      .beat_data    (fetch_data),
+      .beat_lo      (fetch_lo),
+      .beat_count   (fetch_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -336,80 +331,79 @@ module hd_t2_engine
   logic body_turn;
   logic [3:0] body_pending;
 
-  assign hdr_out_ready = DRY || (out_ready && !(state inside {ST_SOP, ST_EPH}) && !body_turn);
-  assign body_turn     = mode == MODE_BODY;
-  assign out_fire      = out_valid && out_ready;
+  // SOP, header and EPH come from the coder, the body from the reader
+  assign hdr.ready = DRY || (out_ready && !body_turn);
+  assign body_turn = mode == MODE_BODY;
+  assign out_fire  = out_valid && out_ready;
 
   always_comb begin
     out_valid = 1'b0;
     out_data  = '0;
     out_count = '0;
     if (!DRY) begin
-      case (state)
-        ST_SOP: begin
-          out_valid = 1'b1;
-          out_data = AXI_DATA_W'({
-            packet_index[7:0], packet_index[15:8], 8'h04, 8'h00, 8'h91, 8'hff
-          });
-          out_count = 5'd6;
-        end
-        ST_EPH: begin
-          out_valid = 1'b1;
-          out_data  = AXI_DATA_W'(16'h92ff);
-          out_count = 5'd2;
-        end
-        default: begin
-          if (body_turn) begin
-            out_valid = fetch_valid;
-            out_data  = fetch_data >> (8 * fetch_lo);
-            out_count = fetch_count;
-          end else begin
-            out_valid = hdr_out_valid;
-            out_data  = AXI_DATA_W'(hdr_out_byte);
-            out_count = 5'd1;
-          end
-        end
-      endcase
+      if (body_turn) begin
+        out_valid = fetch_valid;
+        out_data  = fetch_data >> (8 * fetch_lo);
+        out_count = fetch_count;
+      end else begin
+        out_valid = hdr.valid;
+        out_data  = hdr.data;
+        out_count = hdr.count;
+      end
     end
   end
 
   assign out_part_start = part_pending;
 
   // ---------------------------------------------------------------------------
-  // Header commands
+  // Coder operations
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    hdr_cmd       = '0;
-    hdr_cmd.x     = CELL_W'(cell_x - cell_x0);
-    hdr_cmd.y     = CELL_W'(cell_y - cell_y0);
-    hdr_cmd_valid = 1'b0;
+    contrib.valid       = 1'b0;
+    contrib.op          = COP_CLEAR;
+    contrib.trial       = 1'b0;
+    contrib.sop         = job_q.sop;
+    contrib.eph         = job_q.eph;
+    contrib.nonempty    = any_new;
+    contrib.packet      = packet_index;
+    contrib.layer       = it_layer;
+    contrib.width       = walk.width;
+    contrib.height      = walk.height;
+    contrib.base        = walk.base;
+    contrib.x           = block_x;
+    contrib.y           = block_y;
+    contrib.first       = unit_contrib.first;
+    contrib.last        = unit_contrib.last;
+    contrib.included    = unit_contrib.included;
+    contrib.new_passes  = unit_contrib.new_passes;
+    contrib.zero_planes = unit_contrib.zero_planes;
+    contrib.lblock      = unit_contrib.lblock;
+    contrib.lblock_need = unit_contrib.lblock_need;
+    contrib.seg_count   = unit_contrib.seg_count;
+    contrib.seg_length  = unit_contrib.seg_length;
+    contrib.seg_log2    = unit_contrib.seg_log2;
     case (state)
-      ST_LOAD: begin
-        hdr_cmd.op    = HOP_CLEAR;
-        hdr_cmd_valid = !clear_sent;
+      ST_LOAD: contrib.valid = !clear_sent;
+      ST_WALK: begin
+        contrib.op    = COP_BAND;
+        contrib.valid = walk.valid && (walk.op == COP_BAND);
       end
-      ST_HDR_START: begin
-        hdr_cmd.op    = HOP_BITS;
-        hdr_cmd.bits  = BITS_W'(any_new);
-        hdr_cmd.count = 6'd1;
-        hdr_cmd_valid = 1'b1;
+      ST_OPEN: begin
+        contrib.op    = COP_OPEN;
+        contrib.valid = 1'b1;
       end
       ST_FLUSH: begin
-        hdr_cmd.op    = HOP_FLUSH;
-        hdr_cmd_valid = 1'b1;
+        contrib.op    = COP_CLOSE;
+        contrib.valid = 1'b1;
       end
       ST_ACT: begin
-        hdr_cmd       = unit_cmd;
-        hdr_cmd.x     = CELL_W'(cell_x - cell_x0);
-        hdr_cmd.y     = CELL_W'(cell_y - cell_y0);
-        hdr_cmd_valid = unit_cmd_valid;
+        contrib.op    = unit_contrib.op;
+        contrib.valid = unit_contrib_valid;
       end
       default: ;
     endcase
   end
-
-  assign hdr_count_clear = state == ST_PKT_SETUP;
 
   // ---------------------------------------------------------------------------
   // Reads
@@ -455,7 +449,7 @@ module hd_t2_engine
                           (load_done == (BLOCK_W + 1)'(layout_q.blocks));
   assign iter_start_pkt = (state == ST_PRE_WAIT) && iter_done;
   assign iter_advance   = (state == ST_PKT_DONE) ||
-                          ((state == ST_BAND_END) && last_band && (mode == MODE_ZBP));
+                          ((state == ST_WALK) && walk_done && (mode == MODE_ZBP));
 
   assign busy = state != ST_IDLE;
 
@@ -466,41 +460,36 @@ module hd_t2_engine
   logic hdr_fire;
   logic fetch_fire;
 
-  assign hdr_fire   = hdr_cmd_valid && hdr_cmd_ready;
+  assign hdr_fire   = contrib.valid && contrib.ready;
   assign fetch_fire = fetch_req_valid && fetch_req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      state          <= ST_IDLE;
-      mode           <= MODE_ZBP;
-      it_band        <= '0;
-      load_issued    <= '0;
-      load_done      <= '0;
-      load_addr      <= '0;
-      clear_sent     <= 1'b0;
-      geom_started   <= 1'b0;
-      node_alloc     <= '0;
-      prec_base      <= '0;
-      prec_nodes     <= '0;
-      any_new        <= 1'b0;
-      body_bytes     <= '0;
-      packet_index   <= '0;
-      part_pending   <= 1'b0;
-      first_packet   <= 1'b1;
-      last_part      <= '0;
-      part_used      <= '0;
-      bin_bytes      <= '0;
-      bin_scan       <= '0;
-      parts          <= '0;
-      part_bytes     <= '0;
-      layer_bytes    <= '0;
-      res_node_base  <= '0;
-      res_cursor     <= '0;
-      res_last_nodes <= '0;
-      res_last_prec  <= '0;
-      tree           <= '0;
-      tree_nodes     <= '0;
-      body_pending   <= '0;
+      state         <= ST_IDLE;
+      mode          <= MODE_ZBP;
+      block_k       <= '0;
+      block_x       <= '0;
+      block_y       <= '0;
+      load_issued   <= '0;
+      load_done     <= '0;
+      load_addr     <= '0;
+      clear_sent    <= 1'b0;
+      geom_started  <= 1'b0;
+      any_new       <= 1'b0;
+      body_bytes    <= '0;
+      packet_index  <= '0;
+      part_pending  <= 1'b0;
+      first_packet  <= 1'b1;
+      last_part     <= '0;
+      part_used     <= '0;
+      bin_bytes     <= '0;
+      bin_scan      <= '0;
+      parts         <= '0;
+      part_bytes    <= '0;
+      layer_bytes   <= '0;
+      hdr_bytes     <= '0;
+      hdr_done_seen <= 1'b0;
+      body_pending  <= '0;
     end else begin
       if (out_fire) begin
         part_pending <= 1'b0;
@@ -525,7 +514,6 @@ module hd_t2_engine
             load_done    <= '0;
             load_addr    <= rerun ? layout_q.table_base : layout.table_base;
             clear_sent   <= 1'b0;
-            node_alloc   <= '0;
             packet_index <= '0;
             first_packet <= 1'b1;
             part_used    <= '0;
@@ -569,9 +557,6 @@ module hd_t2_engine
           if (iter_done) begin
             state <= ST_PKT_WAIT;
           end else if (iter_ready) begin
-            if (it_prec == '0) begin
-              res_node_base[cr_index] <= node_alloc;
-            end
             state <= ST_WALK_START;
           end
         end
@@ -589,33 +574,16 @@ module hd_t2_engine
           end
         end
 
-        // Precincts of one component and resolution are always visited in
-        // raster order, so one cursor per pair finds each precinct's nodes.
         ST_PKT_SETUP: begin
-          if (it_prec == '0) begin
-            prec_base            <= res_node_base[cr_index];
-            res_cursor[cr_index] <= res_node_base[cr_index];
-          end else if (it_prec != res_last_prec[cr_index]) begin
-            prec_base            <= res_cursor[cr_index] + res_last_nodes[cr_index];
-            res_cursor[cr_index] <= res_cursor[cr_index] + res_last_nodes[cr_index];
-          end else begin
-            prec_base <= res_cursor[cr_index];
-          end
-          res_last_prec[cr_index] <= it_prec;
-          any_new                 <= 1'b0;
-          body_bytes              <= '0;
-          mode                    <= MODE_INCL;
-          part_pending            <= !DRY && (first_packet || (bin != last_part));
-          state                   <= ST_WALK_START;
+          any_new       <= 1'b0;
+          body_bytes    <= '0;
+          hdr_done_seen <= 1'b0;
+          mode          <= MODE_INCL;
+          part_pending  <= !DRY && (first_packet || (bin != last_part));
+          state         <= ST_WALK_START;
         end
 
-        ST_SOP: begin
-          if (DRY || out_ready) begin
-            state <= ST_HDR_START;
-          end
-        end
-
-        ST_HDR_START: begin
+        ST_OPEN: begin
           if (hdr_fire) begin
             mode  <= MODE_HDR;
             state <= any_new ? ST_WALK_START : ST_FLUSH;
@@ -628,21 +596,13 @@ module hd_t2_engine
           end
         end
 
+        // the body follows once the last header byte has left the coder
         ST_FLUSH_WAIT: begin
-          if (hdr_idle) begin
-            if (job_q.eph) begin
-              state <= ST_EPH;
-            end else if (any_new && !DRY) begin
-              mode  <= MODE_BODY;
-              state <= ST_WALK_START;
-            end else begin
-              state <= ST_PKT_DONE;
-            end
+          if (hdr.done) begin
+            hdr_done_seen <= 1'b1;
+            hdr_bytes     <= hdr.bytes - (job_q.sop ? 32'd6 : 32'd0) - (job_q.eph ? 32'd2 : 32'd0);
           end
-        end
-
-        ST_EPH: begin
-          if (DRY || out_ready) begin
+          if ((hdr_done_seen || hdr.done) && hdr_idle) begin
             if (any_new && !DRY) begin
               mode  <= MODE_BODY;
               state <= ST_WALK_START;
@@ -680,68 +640,23 @@ module hd_t2_engine
         // ---------------------------------------------------------------------
 
         ST_WALK_START: begin
-          it_band    <= '0;
-          prec_nodes <= '0;
-          if (mode != MODE_ZBP) begin
-            node_alloc <= prec_base;
+          state <= ST_WALK;
+        end
+
+        ST_WALK: begin
+          if (walk_done) begin
+            case (mode)
+              MODE_ZBP:  state <= ST_PRE_WAIT;
+              MODE_INCL: state <= ST_OPEN;
+              MODE_HDR:  state <= ST_FLUSH;
+              default:   state <= ST_BODY_DRAIN;
+            endcase
+          end else if (walk_block) begin
+            block_k <= walk.block;
+            block_x <= walk.x;
+            block_y <= walk.y;
+            state   <= ST_READ;
           end
-          state <= ST_BAND;
-        end
-
-        ST_BAND: begin
-          if (hdr_cmd_ready) begin
-            cell_x0   <= (span_x0 > (GRID_W + 16)'(band.x0)) ? GRID_W'(span_x0) : band.x0;
-            cell_y0   <= (span_y0 > (GRID_W + 16)'(band.y0)) ? GRID_W'(span_y0) : band.y0;
-            cell_x1   <= (span_x1 < (GRID_W + 16)'(band.x1)) ? GRID_W'(span_x1) : band.x1;
-            cell_y1   <= (span_y1 < (GRID_W + 16)'(band.y1)) ? GRID_W'(span_y1) : band.y1;
-            tree.base <= NODE_W'(node_alloc);
-            state     <= ST_TREE_START;
-          end
-        end
-
-        ST_TREE_START: begin
-          tree.top       <= '0;
-          tree.offset[0] <= '0;
-          tree.width[0]  <= CELL_W'(cell_x1 - cell_x0);
-          tree_w         <= CELL_W'(cell_x1 - cell_x0);
-          tree_h         <= CELL_W'(cell_y1 - cell_y0);
-          if (cell_x1 <= cell_x0 || cell_y1 <= cell_y0) begin
-            tree_nodes <= '0;
-            state      <= ST_BAND_END;
-          end else begin
-            state <= ST_TREE;
-          end
-        end
-
-        ST_TREE: begin
-          if (tree_w == CELL_W'(1) && tree_h == CELL_W'(1)) begin
-            tree_nodes <= (NODE_W + 1)'(tree.offset[tree.top]) + 1'b1;
-            cell_x     <= cell_x0;
-            cell_y     <= cell_y0;
-            state      <= ST_ROW;
-          end else begin
-            tree.top                   <= tree.top + 1'b1;
-            tree.width[tree.top+1'b1]  <= (tree_w + 1'b1) >> 1;
-            tree.offset[tree.top+1'b1] <= tree.offset[tree.top] + NODE_W'(tree_w * tree_h);
-            tree_w                     <= (tree_w + 1'b1) >> 1;
-            tree_h                     <= (tree_h + 1'b1) >> 1;
-          end
-        end
-
-        // the row product and the row base take a clock each
-        ST_ROW: begin
-          row_product <= BLOCK_W'(BLOCK_W'(cell_y - band.y0) * BLOCK_W'(band.x1 - band.x0));
-          state       <= ST_ROW_BASE;
-        end
-
-        ST_ROW_BASE: begin
-          row_k <= band.kbase + row_product - BLOCK_W'(band.x0);
-          state <= ST_BLOCK;
-        end
-
-        ST_BLOCK: begin
-          block_k <= row_k + BLOCK_W'(cell_x);
-          state   <= ST_READ;
         end
 
         // slot addresses of the block, one multiply a port
@@ -771,38 +686,8 @@ module hd_t2_engine
           end
         end
 
-        // raster order inside the precinct-band
         ST_NEXT_BLOCK: begin
-          if (cell_x + 1'b1 < cell_x1) begin
-            cell_x <= cell_x + 1'b1;
-            state  <= ST_BLOCK;
-          end else if (cell_y + 1'b1 < cell_y1) begin
-            cell_x <= cell_x0;
-            cell_y <= cell_y + 1'b1;
-            state  <= ST_ROW;
-          end else begin
-            state <= ST_BAND_END;
-          end
-        end
-
-        ST_BAND_END: begin
-          node_alloc <= node_alloc + tree_nodes;
-          prec_nodes <= prec_nodes + tree_nodes;
-          if (!last_band) begin
-            it_band <= it_band + 1'b1;
-            state   <= ST_BAND;
-          end else begin
-            it_band <= '0;
-            case (mode)
-              MODE_ZBP: state <= ST_PRE_WAIT;
-              MODE_INCL: begin
-                res_last_nodes[cr_index] <= prec_nodes + tree_nodes;
-                state <= job_q.sop ? ST_SOP : ST_HDR_START;
-              end
-              MODE_HDR: state <= ST_FLUSH;
-              default:  state <= ST_BODY_DRAIN;
-            endcase
-          end
+          state <= ST_WALK;
         end
 
         default: state <= ST_IDLE;

@@ -100,22 +100,36 @@ module hd_t2_iter
   logic [GRID_W-1:0] pos_py;
 
 
-  // smallest precinct step on the reference grid over the tile
+  // Smallest precinct step on the reference grid over the tile, reduced as
+  // a tree because a chain over every component and resolution is too slow.
+  localparam int unsigned STEP_LEAVES = 32;
+
+  logic [STEP_LEAVES-1:0][4:0] step_tree_x;
+  logic [STEP_LEAVES-1:0][4:0] step_tree_y;
+
   always_comb begin
-    job_step_x = 5'd31;
-    job_step_y = 5'd31;
+    step_tree_x = '1;
+    step_tree_y = '1;
     for (int c = 0; c < int'(COMPS_MAX); c++) begin
       for (int r = 0; r < int'(RESOLUTIONS); r++) begin
         if (c < int'(job.ncomp) && r <= int'(job.comp[c].levels)) begin
-          if (5'(job.comp[c].precincts[r][3:0]) + 5'(job.comp[c].levels) - 5'(r) < job_step_x) begin
-            job_step_x = 5'(job.comp[c].precincts[r][3:0]) + 5'(job.comp[c].levels) - 5'(r);
-          end
-          if (5'(job.comp[c].precincts[r][7:4]) + 5'(job.comp[c].levels) - 5'(r) < job_step_y) begin
-            job_step_y = 5'(job.comp[c].precincts[r][7:4]) + 5'(job.comp[c].levels) - 5'(r);
-          end
+          step_tree_x[c*RESOLUTIONS+r] = 5'(job.comp[c].precincts[r][3:0]) +
+                                         5'(job.comp[c].levels) - 5'(r);
+          step_tree_y[c*RESOLUTIONS+r] = 5'(job.comp[c].precincts[r][7:4]) +
+                                         5'(job.comp[c].levels) - 5'(r);
         end
       end
     end
+    for (int width = STEP_LEAVES / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        step_tree_x[i] = (step_tree_x[2*i+1] < step_tree_x[2*i]) ? step_tree_x[2*i+1] :
+                         step_tree_x[2*i];
+        step_tree_y[i] = (step_tree_y[2*i+1] < step_tree_y[2*i]) ? step_tree_y[2*i+1] :
+                         step_tree_y[2*i];
+      end
+    end
+    job_step_x = step_tree_x[0];
+    job_step_y = step_tree_y[0];
   end
 
   // The minimum spans every component and resolution, so it is registered

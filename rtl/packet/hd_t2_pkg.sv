@@ -62,31 +62,103 @@ package hd_t2_pkg;
       incl_known: 1'b0
   };
 
+  // ---------------------------------------------------------------------------
+  // Contribution coder
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SEGS_BEAT = 4;
+  localparam int unsigned SEG_W = $clog2(SEGS_BEAT + 1);
+  localparam int unsigned TRIAL_W = 18;
+  localparam int unsigned PACK_W = 64;
+
   typedef enum logic [2:0] {
-    HOP_MIN,
-    HOP_CODE,
-    HOP_BITS,
-    HOP_FLUSH,
-    HOP_CLEAR
-  } hd_hdr_op_e;
+    COP_CLEAR,
+    COP_BAND,
+    COP_LAYOUT,
+    COP_MARK,
+    COP_CODE,
+    COP_OPEN,
+    COP_CLOSE,
+    COP_TRIAL
+  } hd_coder_op_e;
+
+  // Level k of a tree holds at most floor(n (2/3)^k) nodes of a band of n
+  // blocks, because a level of one node is the top. Each precinct-band has a
+  // leaf base B, and its level-k nodes start at floor(B (2/3)^k), so the
+  // bands never overlap in any level memory.
+  localparam int unsigned LEVEL_SHIFT = 24;
+
+  function automatic int unsigned level_depth(input int unsigned level);
+    longint unsigned depth;
+    depth = longint'(BLOCKS_MAX);
+    for (int k = 0; k < int'(level); k++) depth = depth * 2;
+    for (int k = 0; k < int'(level); k++) depth = depth / 3;
+    return int'(depth);
+  endfunction
+
+  function automatic longint unsigned level_factor(input int unsigned level);
+    longint unsigned factor;
+    factor = longint'(1) << LEVEL_SHIFT;
+    for (int k = 0; k < int'(level); k++) factor = factor * 2;
+    for (int k = 0; k < int'(level); k++) factor = factor / 3;
+    return factor + 1;
+  endfunction
+
+
+  localparam int unsigned INCL_BITS_W = 32;
+  localparam int unsigned ZBP_BITS_W = 64;
+
+  // A beat inside the coder, and its state through the tree levels
+  typedef struct packed {
+    hd_coder_op_e                    op;
+    logic                            trial;
+    logic                            sop;
+    logic                            eph;
+    logic                            nonempty;
+    logic [15:0]                     packet;
+    logic [4:0]                      layer;
+    logic                            first;
+    logic                            last;
+    logic                            included;
+    logic [PASS_W-1:0]               new_passes;
+    logic [PLANE_W-1:0]              zero_planes;
+    logic [4:0]                      lblock;
+    logic [4:0]                      lblock_need;
+    logic [SEG_W-1:0]                seg_count;
+    logic [SEGS_BEAT-1:0][LEN_W-1:0] seg_length;
+    logic [SEGS_BEAT-1:0][2:0]       seg_log2;
+  } hd_coder_beat_t;
 
   typedef struct packed {
-    hd_hdr_op_e              op;
-    logic                    zbp;
-    logic [CELL_W-1:0]       x;
-    logic [CELL_W-1:0]       y;
-    logic [ZBP_VALUE_W-1:0]  value;
-    logic [BITS_W-1:0]       bits;
-    logic [BITS_COUNT_W-1:0] count;
-  } hd_hdr_cmd_t;
-
-  // Tag-tree shape of one precinct-band
-  typedef struct packed {
-    logic [NODE_W-1:0]                  base;
+    hd_coder_beat_t                     beat;
     logic [LEVEL_W-1:0]                 top;
-    logic [TREE_LEVELS-1:0][CELL_W-1:0] width;
-    logic [TREE_LEVELS-1:0][NODE_W-1:0] offset;
-  } hd_tree_t;
+    logic [TREE_LEVELS-1:0][NODE_W-1:0] addr;
+    logic                               mark;
+    logic                               layout;
+    logic                               code_incl;
+    logic                               code_zbp;
+    logic [INCL_VALUE_W-1:0]            incl_low;
+    logic [ZBP_VALUE_W-1:0]             zbp_low;
+    logic [INCL_BITS_W-1:0]             incl_bits;
+    logic [5:0]                         incl_len;
+    logic [ZBP_BITS_W-1:0]              zbp_bits;
+    logic [6:0]                         zbp_len;
+  } hd_coder_tree_t;
+
+  // One block's beat towards the coder
+  typedef struct packed {
+    hd_coder_op_e                    op;
+    logic                            first;
+    logic                            last;
+    logic                            included;
+    logic [PASS_W-1:0]               new_passes;
+    logic [PLANE_W-1:0]              zero_planes;
+    logic [4:0]                      lblock;
+    logic [4:0]                      lblock_need;
+    logic [SEG_W-1:0]                seg_count;
+    logic [SEGS_BEAT-1:0][LEN_W-1:0] seg_length;
+    logic [SEGS_BEAT-1:0][2:0]       seg_log2;
+  } hd_contrib_t;
 
   // Per-block state kept by both header coders
   typedef struct packed {

@@ -1,0 +1,433 @@
+// =============================================================================
+// hd_t2_coder.sv
+// Pipelined packet header coder, one contribution a clock
+// =============================================================================
+
+module hd_t2_coder
+  import hd_pkg::*;
+  import hd_t2_pkg::*;
+#(
+    parameter bit DRY   = 1'b0,
+    parameter bit TRIAL = 1'b0
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  flush,
+          hd_t2_contrib_if.coder in,
+          hd_t2_hdr_if.coder     out
+);
+
+  localparam int unsigned LEVELS = TREE_LEVELS;
+  localparam int unsigned HEAD_W = 136;
+  localparam int unsigned FIELD_W = 40;
+  localparam int unsigned BEAT_W = HEAD_W + SEGS_BEAT * FIELD_W;
+  localparam int unsigned BEAT_LEN_W = $clog2(BEAT_W + 1);
+  localparam int unsigned CLEAR_DEPTH = BLOCKS_MAX;
+  localparam int unsigned TAG_W = TRIAL ? TRIAL_W : 1;
+
+
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_CLEAR,
+    ST_RUN
+  } state_e;
+
+  state_e                           state;
+  logic                             advance;
+  logic                             clearing;
+  logic   [$clog2(CLEAR_DEPTH)-1:0] clear_addr;
+  logic                             tree_busy;
+  logic   [              TAG_W-1:0] trial_number;
+  logic                             accept;
+
+  assign in.ready = advance && !clearing && !((in.op == COP_CLEAR) && tree_busy);
+  assign accept   = in.valid && in.ready;
+
+  // ---------------------------------------------------------------------------
+  // Band shape and node addresses
+  // ---------------------------------------------------------------------------
+
+  logic [ LEVELS-1:0][NODE_W-1:0] bases;
+  logic [ LEVELS-1:0][NODE_W-1:0] band_bases;
+  logic [ LEVELS-1:0][NODE_W-1:0] row_base;
+  logic [ LEVELS-1:0][CELL_W-1:0] level_width;
+  logic [LEVEL_W-1:0]             top;
+  logic [ CELL_W-1:0]             row_y;
+  logic [ LEVELS-1:0][NODE_W-1:0] row_next;
+  logic [ LEVELS-1:0][NODE_W-1:0] addr_next;
+  logic [LEVEL_W-1:0]             band_top;
+
+  function automatic logic [LEVEL_W-1:0] levels_above(input logic [CELL_W-1:0] cells);
+    logic [LEVEL_W-1:0] level;
+    level = '0;
+    for (int k = 0; k < int'(LEVELS); k++) begin
+      if ((CELL_W + 1)'(cells) > ((CELL_W + 1)'(1) << k)) level = LEVEL_W'(k + 1);
+    end
+    return level;
+  endfunction
+
+  assign band_top = (levels_above(
+      in.width
+  ) > levels_above(
+      in.height
+  )) ? levels_above(
+      in.width
+  ) : levels_above(
+      in.height
+  );
+
+  // level bases by constant multiplies of the leaf base
+  always_comb begin
+    for (int k = 0; k < int'(LEVELS); k++) begin
+      band_bases[k] = NODE_W'((longint'(in.base) * level_factor(k)) >> LEVEL_SHIFT);
+    end
+  end
+
+  // Blocks come in raster order, so a row step moves each level's row base
+  // by its width when the row crosses a node boundary of that level.
+  always_comb begin
+    for (int k = 0; k < int'(LEVELS); k++) begin
+      row_next[k] = row_base[k];
+      if ((in.y >> k) != (row_y >> k)) begin
+        row_next[k] = row_base[k] + NODE_W'(level_width[k]);
+      end
+      addr_next[k] = bases[k] + row_next[k] + NODE_W'(in.x >> k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      bases       <= '0;
+      row_base    <= '0;
+      level_width <= '0;
+      top         <= '0;
+      row_y       <= '0;
+    end else if (accept) begin
+      if (in.op == COP_BAND) begin
+        bases    <= band_bases;
+        row_base <= '0;
+        row_y    <= '0;
+        top      <= band_top;
+        for (int k = 0; k < int'(LEVELS); k++) begin
+          level_width[k] <= CELL_W'(((CELL_W + 1)'(in.width) + ((CELL_W + 1)'(1) << k) - 1'b1) >> k);
+        end
+      end else if (in.op inside {COP_LAYOUT, COP_MARK, COP_CODE}) begin
+        row_base <= row_next;
+        row_y    <= in.y;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address stage
+  // ---------------------------------------------------------------------------
+
+  logic a_valid;
+  hd_coder_tree_t a_stage;
+  hd_coder_beat_t in_beat;
+
+  always_comb begin
+    in_beat.op          = in.op;
+    in_beat.trial       = in.trial;
+    in_beat.sop         = in.sop;
+    in_beat.eph         = in.eph;
+    in_beat.nonempty    = in.nonempty;
+    in_beat.packet      = in.packet;
+    in_beat.layer       = in.layer;
+    in_beat.first       = in.first;
+    in_beat.last        = in.last;
+    in_beat.included    = in.included;
+    in_beat.new_passes  = in.new_passes;
+    in_beat.zero_planes = in.zero_planes;
+    in_beat.lblock      = in.lblock;
+    in_beat.lblock_need = in.lblock_need;
+    in_beat.seg_count   = in.seg_count;
+    in_beat.seg_length  = in.seg_length;
+    in_beat.seg_log2    = in.seg_log2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      a_valid <= 1'b0;
+      a_stage <= '0;
+    end else if (advance) begin
+      a_valid           <= accept && (in.op != COP_CLEAR) && (in.op != COP_BAND);
+      a_stage           <= '0;
+      a_stage.beat      <= in_beat;
+      a_stage.top       <= top;
+      a_stage.addr      <= addr_next;
+      a_stage.layout    <= in.op == COP_LAYOUT;
+      a_stage.mark      <= (in.op == COP_MARK) && in.first;
+      a_stage.code_incl <= (in.op == COP_CODE) && in.first && !in.included;
+      a_stage.code_zbp  <= (in.op == COP_CODE) && in.first && !in.included && (in.new_passes != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tree levels, top first
+  // ---------------------------------------------------------------------------
+
+  // stage[k] holds the contribution whose level-k node is being read
+  logic [LEVELS:0] stage_valid;
+  hd_coder_tree_t [LEVELS:0] stage;
+
+  assign stage_valid[LEVELS] = a_valid;
+  assign stage[LEVELS]       = a_stage;
+
+  for (genvar k = LEVELS - 1; k >= 0; k--) begin : g_level
+    hd_t2_level #(
+        .LEVEL(k),
+        .TRIAL(TRIAL)
+    ) u_level (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush       (flush),
+        .advance     (advance),
+        .clearing    (clearing),
+        .clear_addr  (clear_addr),
+        .trial_number(trial_number),
+        .in_valid    (stage_valid[k+1]),
+        .in          (stage[k+1]),
+        .out_valid   (stage_valid[k]),
+        .out         (stage[k])
+    );
+  end
+
+  assign tree_busy = a_valid || (|stage_valid[LEVELS-1:0]);
+
+  // ---------------------------------------------------------------------------
+  // Node clear and trial number
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      clearing     <= 1'b0;
+      clear_addr   <= '0;
+      trial_number <= '0;
+    end else begin
+      if (accept && in.op == COP_CLEAR) begin
+        clearing     <= 1'b1;
+        clear_addr   <= '0;
+        trial_number <= '0;
+      end else if (clearing) begin
+        clear_addr <= clear_addr + 1'b1;
+        if (clear_addr == ($clog2(CLEAR_DEPTH))'(CLEAR_DEPTH - 1)) begin
+          clearing <= 1'b0;
+        end
+      end
+      if (accept && in.op == COP_TRIAL) begin
+        trial_number <= trial_number + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header fields
+  // ---------------------------------------------------------------------------
+
+  // head: tree or inclusion bit, zero bit-planes, pass count, Lblock increase
+  logic                              h_valid;
+  hd_coder_beat_t                    h_beat;
+  logic           [      HEAD_W-1:0] h_bits;
+  logic           [  BEAT_LEN_W-1:0] h_len;
+  logic           [             4:0] h_lblock;
+  logic           [             4:0] lblock_now;
+
+  logic           [      HEAD_W-1:0] head_bits;
+  logic           [  BEAT_LEN_W-1:0] head_len;
+  logic           [      BITS_W-1:0] pcode_bits;
+  logic           [BITS_COUNT_W-1:0] pcode_len;
+  logic           [             4:0] lblock_inc;
+  logic           [             4:0] lblock_new;
+  // the level addresses and tree lows end at the last level
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_coder_tree_t                    t0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign t0 = stage[0];
+
+  always_comb begin
+    {pcode_bits, pcode_len} = pass_code(t0.beat.new_passes);
+    lblock_inc = (t0.beat.lblock_need > t0.beat.lblock) ? t0.beat.lblock_need - t0.beat.lblock : '0;
+    lblock_new = t0.beat.lblock + lblock_inc;
+    head_bits = '0;
+    head_len = '0;
+    if (t0.beat.op == COP_OPEN) begin
+      head_bits = HEAD_W'(t0.beat.nonempty);
+      head_len  = BEAT_LEN_W'(1);
+    end else if (t0.beat.op == COP_CODE && t0.beat.first) begin
+      if (t0.beat.included) begin
+        head_bits = HEAD_W'(t0.beat.new_passes != '0);
+        head_len  = BEAT_LEN_W'(1);
+      end else begin
+        head_bits = HEAD_W'(t0.incl_bits);
+        head_len  = BEAT_LEN_W'(t0.incl_len);
+      end
+      if (t0.beat.new_passes != '0) begin
+        if (!t0.beat.included) begin
+          head_bits = (head_bits << t0.zbp_len) | HEAD_W'(t0.zbp_bits);
+          head_len  = head_len + BEAT_LEN_W'(t0.zbp_len);
+        end
+        head_bits = (head_bits << pcode_len) | HEAD_W'(pcode_bits);
+        head_len = head_len + BEAT_LEN_W'(pcode_len);
+        head_bits = (head_bits << (lblock_inc + 1'b1)) |
+                    HEAD_W'(((HEAD_W'(1) << lblock_inc) - HEAD_W'(1)) << 1);
+        head_len = head_len + BEAT_LEN_W'(lblock_inc) + 1'b1;
+      end
+    end
+  end
+
+  // later beats of a contribution use the Lblock of its first beat
+  assign lblock_now = (t0.beat.op == COP_CODE && t0.beat.first) ? lblock_new : h_lblock;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      h_valid  <= 1'b0;
+      h_beat   <= '0;
+      h_bits   <= '0;
+      h_len    <= '0;
+      h_lblock <= '0;
+    end else if (advance) begin
+      h_valid <= stage_valid[0] && (t0.beat.op inside {COP_OPEN, COP_CODE, COP_CLOSE});
+      h_beat  <= t0.beat;
+      h_bits  <= head_bits;
+      h_len   <= head_len;
+      if (stage_valid[0] && t0.beat.op == COP_CODE) begin
+        h_lblock <= lblock_now;
+      end
+    end
+  end
+
+  // segment lengths, two a stage
+  logic                            g1_valid;
+  hd_coder_beat_t                  g1_beat;
+  logic           [    BEAT_W-1:0] g1_bits;
+  logic           [BEAT_LEN_W-1:0] g1_len;
+  logic                            g2_valid;
+  hd_coder_beat_t                  g2_beat;
+  logic           [    BEAT_W-1:0] g2_bits;
+  logic           [BEAT_LEN_W-1:0] g2_len;
+  logic           [           4:0] g_lblock;
+
+  function automatic logic [BEAT_W+BEAT_LEN_W-1:0] add_segment(
+      input logic [BEAT_W-1:0] bits, input logic [BEAT_LEN_W-1:0] len, input logic enable,
+      input logic [4:0] lblock, input logic [2:0] log2, input logic [LEN_W-1:0] length);
+    logic [5:0] width;
+    width = 6'(lblock) + 6'(log2);
+    if (enable) begin
+      bits = (bits << width) | BEAT_W'(length);
+      len  = len + BEAT_LEN_W'(width);
+    end
+    return {bits, len};
+  endfunction
+
+  logic                  seg_on_h;
+  logic                  seg_on_g1;
+  logic [    BEAT_W-1:0] g1_bits_next;
+  logic [BEAT_LEN_W-1:0] g1_len_next;
+  logic [    BEAT_W-1:0] g2_bits_next;
+  logic [BEAT_LEN_W-1:0] g2_len_next;
+
+  assign seg_on_h  = h_beat.op == COP_CODE && (!h_beat.first || h_beat.new_passes != '0);
+  assign seg_on_g1 = g1_beat.op == COP_CODE && (!g1_beat.first || g1_beat.new_passes != '0);
+
+  always_comb begin
+    {g1_bits_next, g1_len_next} = {BEAT_W'(h_bits), h_len};
+    {g1_bits_next, g1_len_next} = add_segment(
+      g1_bits_next,
+      g1_len_next,
+      seg_on_h && h_beat.seg_count > SEG_W'(0),
+      h_lblock,
+      h_beat.seg_log2[0],
+      h_beat.seg_length[0]
+    );
+    {g1_bits_next, g1_len_next} = add_segment(
+      g1_bits_next,
+      g1_len_next,
+      seg_on_h && h_beat.seg_count > SEG_W'(1),
+      h_lblock,
+      h_beat.seg_log2[1],
+      h_beat.seg_length[1]
+    );
+    {g2_bits_next, g2_len_next} = add_segment(
+      g1_bits,
+      g1_len,
+      seg_on_g1 && g1_beat.seg_count > SEG_W'(2),
+      g_lblock,
+      g1_beat.seg_log2[2],
+      g1_beat.seg_length[2]
+    );
+    {g2_bits_next, g2_len_next} = add_segment(
+      g2_bits_next,
+      g2_len_next,
+      seg_on_g1 && g1_beat.seg_count > SEG_W'(3),
+      g_lblock,
+      g1_beat.seg_log2[3],
+      g1_beat.seg_length[3]
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      g1_valid <= 1'b0;
+      g1_beat  <= '0;
+      g1_bits  <= '0;
+      g1_len   <= '0;
+      g_lblock <= '0;
+      g2_valid <= 1'b0;
+      g2_beat  <= '0;
+      g2_bits  <= '0;
+      g2_len   <= '0;
+    end else if (advance) begin
+      g1_valid <= h_valid;
+      g1_beat  <= h_beat;
+      g1_bits  <= g1_bits_next;
+      g1_len   <= g1_len_next;
+      g_lblock <= h_lblock;
+      g2_valid <= g1_valid;
+      g2_beat  <= g1_beat;
+      g2_bits  <= g2_bits_next;
+      g2_len   <= g2_len_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bit packer
+  // ---------------------------------------------------------------------------
+
+  logic pack_busy;
+
+  hd_t2_pack #(
+      .DRY   (DRY),
+      .BEAT_W(BEAT_W)
+  ) u_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .advance    (advance),
+      .in_valid   (g2_valid),
+      .in_beat    (g2_beat),
+      .in_bits    (g2_bits),
+      .in_len     (g2_len),
+      .out_valid  (out.valid),
+      .out_ready  (out.ready),
+      .out_data   (out.data),
+      .out_count  (out.count),
+      .done       (out.done),
+      .done_packet(out.packet),
+      .done_bytes (out.bytes),
+      .done_plain (out.plain),
+      .busy       (pack_busy)
+  );
+
+  assign state = clearing ? ST_CLEAR :
+                 (tree_busy || h_valid || g1_valid || g2_valid || pack_busy) ? ST_RUN :
+                 ST_IDLE;
+  assign out.idle = state == ST_IDLE;
+
+endmodule
