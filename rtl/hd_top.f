@@ -35,6 +35,9 @@ rtl/if/hd_sym_if.sv
 rtl/if/hd_stream_if.sv
 rtl/if/hd_alloc_if.sv
 rtl/if/hd_pkt_if.sv
+rtl/if/hd_t2_walk_if.sv
+rtl/if/hd_t2_contrib_if.sv
+rtl/if/hd_t2_hdr_if.sv
 
 // ----------------------------------------------------------------------------
 // Library
@@ -85,6 +88,8 @@ rtl/coding/hd_cbsched_fetch.sv
 rtl/coding/hd_cbsched_expand.sv
 rtl/coding/hd_cbsched.sv
 rtl/coding/hd_bpc_column.sv
+rtl/coding/hd_bpc_skip.sv
+rtl/coding/hd_bpc_emit.sv
 rtl/coding/hd_bpc_pass.sv
 rtl/coding/hd_bpc.sv
 rtl/coding/hd_mq_len.sv
@@ -98,9 +103,12 @@ rtl/coding/hd_lane.sv
 // Rate and packet stages
 // ----------------------------------------------------------------------------
 rtl/packet/hd_t2_fetch.sv
-rtl/packet/hd_t2_hdr.sv
+rtl/packet/hd_t2_level.sv
+rtl/packet/hd_t2_pack.sv
+rtl/packet/hd_t2_coder.sv
 rtl/packet/hd_t2_geom.sv
 rtl/packet/hd_t2_iter.sv
+rtl/packet/hd_t2_walk.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv
 rtl/packet/hd_t2.sv
