@@ -51,16 +51,23 @@ module hd_axi_rd_arb
   logic [CLIENTS-1:0]             grant;
   logic [CLIENTS-1:0]             r_hit;
 
+  logic [CLIENTS-1:0]             sink_take;
+  logic [CLIENTS-1:0]             sink_send;
+  logic [CLIENTS-1:0]             sink_last;
+  logic [CLIENTS-1:0]             sink_busy;
+  logic [CLIENTS-1:0][       7:0] sink_len;
+  logic [CLIENTS-1:0][       7:0] sink_beat;
+
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     assign req_valid[c]      = client[c].arvalid;
     assign req_addr[c]       = client[c].araddr;
     assign req_len[c]        = client[c].arlen;
     assign client_rready[c]  = client[c].rready;
-    assign client[c].arready = grant[c];
-    assign client[c].rvalid  = r_hit[c] && !flush;
-    assign client[c].rdata   = m_rdata;
-    assign client[c].rresp   = m_rresp;
-    assign client[c].rlast   = m_rlast;
+    assign client[c].arready = grant[c] || sink_take[c];
+    assign client[c].rvalid  = r_hit[c] || sink_send[c];
+    assign client[c].rdata   = sink_send[c] ? '0 : m_rdata;
+    assign client[c].rresp   = sink_send[c] ? AXI_RESP_OKAY : m_rresp;
+    assign client[c].rlast   = sink_send[c] ? sink_last[c] : m_rlast;
   end
 
   // ---------------------------------------------------------------------------
@@ -160,7 +167,8 @@ module hd_axi_rd_arb
     end
   end
 
-  // Data is sunk here during a flush, so clients may drop their buffers.
+  // Data is taken during a flush even from a client that has dropped its
+  // buffer, so the port always drains.
   assign m_rready = rst_n && (flush || selected_rready);
 
   // ---------------------------------------------------------------------------
@@ -182,6 +190,41 @@ module hd_axi_rd_arb
   end
 
   // ---------------------------------------------------------------------------
+  // Addresses offered during a flush
+  // ---------------------------------------------------------------------------
+
+  // An address still offered when a flush starts is accepted here and never
+  // reaches the port, so nothing is issued after an abort. Its client gets a
+  // burst of zero beats with OKAY after its real bursts have returned,
+  // because every client counts the beats it asked for.
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_sink
+    assign sink_take[c] = flush && req_valid[c] && !sink_busy[c];
+    assign sink_send[c] = sink_busy[c] && (outstanding[c] == '0) && !r_hit[c];
+    assign sink_last[c] = (sink_beat[c] == sink_len[c]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sink_busy[c] <= 1'b0;
+        sink_beat[c] <= '0;
+      end else if (sink_take[c]) begin
+        sink_busy[c] <= 1'b1;
+        sink_beat[c] <= '0;
+      end else if (sink_send[c]) begin
+        sink_beat[c] <= sink_beat[c] + 8'd1;
+        if (sink_last[c]) begin
+          sink_busy[c] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (sink_take[c]) begin
+        sink_len[c] <= req_len[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Error report and idle
   // ---------------------------------------------------------------------------
 
@@ -195,6 +238,6 @@ module hd_axi_rd_arb
     end
   end
 
-  assign idle = !ar_valid_q && (outstanding == '0);
+  assign idle = !ar_valid_q && (outstanding == '0) && (sink_busy == '0) && (req_valid == '0);
 
 endmodule

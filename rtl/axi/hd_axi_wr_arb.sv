@@ -61,10 +61,19 @@ module hd_axi_wr_arb
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CLIENTS-1:0]                 client_wlast;
+  logic [CLIENTS-1:0]                 take_last;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CLIENTS-1:0]                 grant;
   logic [CLIENTS-1:0]                 w_take;
   logic [CLIENTS-1:0]                 b_hit;
+  logic [CLIENTS-1:0]                 sink_take;
+  logic [CLIENTS-1:0]                 sink_respond;
+  logic [CLIENTS-1:0]                 sink_busy;
+  logic [CLIENTS-1:0]                 sink_data_done;
+  logic [CLIENTS-1:0][           7:0] sink_len;
+  logic [CLIENTS-1:0][           7:0] sink_beat;
+  logic [CLIENTS-1:0]                 sink_wtake;
+  logic [CLIENTS-1:0]                 sink_wlast;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     assign req_valid[c]      = client[c].awvalid;
@@ -74,10 +83,10 @@ module hd_axi_wr_arb
     assign client_wdata[c]   = client[c].wdata;
     assign client_wstrb[c]   = client[c].wstrb;
     assign client_wlast[c]   = client[c].wlast;
-    assign client[c].awready = grant[c];
+    assign client[c].awready = grant[c] || sink_take[c];
     assign client[c].wready  = w_take[c];
-    assign client[c].bvalid  = b_hit[c] && !flush;
-    assign client[c].bresp   = m_bresp;
+    assign client[c].bvalid  = b_hit[c] || sink_respond[c];
+    assign client[c].bresp   = sink_respond[c] ? AXI_RESP_OKAY : m_bresp;
   end
 
   // ---------------------------------------------------------------------------
@@ -172,8 +181,6 @@ module hd_axi_wr_arb
   logic [                          7:0] w_len;
   logic [                          7:0] beat_q;
   logic                                 beat_last;
-  logic                                 drain_q;
-  logic                                 zero_fill;
   logic                                 src_valid;
   logic [               AXI_DATA_W-1:0] src_data;
   logic [               AXI_STRB_W-1:0] src_strb;
@@ -204,33 +211,85 @@ module hd_axi_wr_arb
   assign w_len     = w_head[7:0];
   assign beat_last = (beat_q == w_len);
 
-  // A flush may leave a granted burst without data, because its client drops
-  // its buffer. The remaining beats are sent with no strobes to end the burst.
-  assign zero_fill = flush || drain_q;
-  assign src_valid = w_head_valid && (zero_fill || client_wvalid[w_client]);
-  assign src_data  = zero_fill ? '0 : client_wdata[w_client];
-  assign src_strb  = zero_fill ? '0 : client_wstrb[w_client];
+  // A client delivers the beats of every burst granted to it, in a flush
+  // too, so a granted burst always ends with its own data.
+  assign src_valid = w_head_valid && client_wvalid[w_client];
+  assign src_data  = client_wdata[w_client];
+  assign src_strb  = client_wstrb[w_client];
   assign beat_take = src_valid && skid_ready;
 
   always_comb begin
-    w_take = '0;
-    if (w_head_valid && !zero_fill && skid_ready) begin
-      w_take[w_client] = 1'b1;
+    w_take    = sink_wtake;
+    take_last = sink_wlast;
+    if (w_head_valid && skid_ready) begin
+      w_take[w_client]    = 1'b1;
+      take_last[w_client] = beat_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_q  <= '0;
-      drain_q <= 1'b0;
-    end else begin
-      if (beat_take) begin
-        beat_q <= beat_last ? 8'd0 : beat_q + 8'd1;
+      beat_q <= '0;
+    end else if (beat_take) begin
+      beat_q <= beat_last ? 8'd0 : beat_q + 8'd1;
+    end
+  end
+
+  // Bursts of each client still waiting in the W queue
+  logic [CLIENTS-1:0][$clog2(W_QUEUE_DEPTH + 1)-1:0] queued;
+
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_queued
+    logic burst_sent;
+
+    assign burst_sent = beat_take && beat_last && (w_client == CLIENT_W'(c));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        queued[c] <= '0;
+      end else begin
+        queued[c] <= queued[c] + ($clog2(W_QUEUE_DEPTH + 1))'(grant[c]) -
+            ($clog2(W_QUEUE_DEPTH + 1))'(burst_sent);
       end
-      if (flush && w_head_valid) begin
-        drain_q <= 1'b1;
-      end else if (!w_head_valid) begin
-        drain_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Addresses offered during a flush
+  // ---------------------------------------------------------------------------
+
+  // An address still offered when a flush starts is accepted here and never
+  // reaches the port, so nothing is issued after an abort. Its beats are
+  // taken once the client's granted bursts have their data, and an OKAY
+  // response follows its real ones, because every client counts responses.
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_sink
+    assign sink_take[c] = flush && req_valid[c] && !sink_busy[c];
+    assign sink_wtake[c] = sink_busy[c] && !sink_data_done[c] && (queued[c] == '0);
+    assign sink_wlast[c] = (sink_beat[c] == sink_len[c]);
+    assign sink_respond[c] = sink_busy[c] && sink_data_done[c] && (outstanding[c] == '0)
+        && !b_hit[c];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sink_busy[c]      <= 1'b0;
+        sink_data_done[c] <= 1'b0;
+        sink_beat[c]      <= '0;
+      end else if (sink_take[c]) begin
+        sink_busy[c]      <= 1'b1;
+        sink_data_done[c] <= 1'b0;
+        sink_beat[c]      <= '0;
+      end else if (sink_respond[c]) begin
+        sink_busy[c] <= 1'b0;
+      end else if (sink_wtake[c] && client_wvalid[c]) begin
+        sink_beat[c] <= sink_beat[c] + 8'd1;
+        if (sink_wlast[c]) begin
+          sink_data_done[c] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (sink_take[c]) begin
+        sink_len[c] <= req_len[c];
       end
     end
   end
@@ -295,6 +354,8 @@ module hd_axi_wr_arb
     end
   end
 
-  assign idle = !aw_valid_q && !w_head_valid && !w_out_valid && (outstanding == '0);
+  assign idle = !aw_valid_q && !w_head_valid && !w_out_valid && (outstanding == '0)
+      && (sink_busy == '0)
+      && (req_valid == '0);
 
 endmodule

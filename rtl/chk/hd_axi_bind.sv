@@ -53,6 +53,6 @@ bind hd_axi_wr_arb hd_axi_wr_chk #(
     .w_take       (w_take),
     .client_wvalid(client_wvalid),
     .client_wlast (client_wlast),
-    .beat_last    (beat_last),
+    .take_last    (take_last),
     .outstanding  (outstanding)
 );

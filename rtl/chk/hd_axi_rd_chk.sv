@@ -76,4 +76,25 @@ module hd_axi_rd_chk
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
+  // ---------------------------------------------------------------------------
+  // Flush
+  // ---------------------------------------------------------------------------
+
+  a_no_grant_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> grant == '0);
+
+  // No client, the block fetch included, still offers an address when a
+  // flush ends, so no burst of an aborted tile can reach the port later.
+  a_no_offer_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(flush) |-> req_valid == '0);
+
+  logic flush_q;
+
+  always_ff @(posedge clk) begin
+    flush_q <= rst_n && flush;
+  end
+
+  a_no_offer_after_flush_f :
+  assert property (@(posedge clk) !rst_n || !flush_q || flush || req_valid == '0);
+
 endmodule

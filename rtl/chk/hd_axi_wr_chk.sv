@@ -33,7 +33,7 @@ module hd_axi_wr_chk
     input logic [   CLIENTS-1:0]              w_take,
     input logic [   CLIENTS-1:0]              client_wvalid,
     input logic [   CLIENTS-1:0]              client_wlast,
-    input logic                               beat_last,
+    input logic [   CLIENTS-1:0]              take_last,
     input logic [   CLIENTS-1:0][COUNT_W-1:0] outstanding
 );
 
@@ -89,7 +89,7 @@ module hd_axi_wr_chk
 
     // The client's own WLAST agrees with the beat count of its burst
     a_wlast_match :
-    assert property (@(posedge clk) disable iff (!rst_n) w_take[c] && client_wvalid[c] |-> client_wlast[c] == beat_last);
+    assert property (@(posedge clk) disable iff (!rst_n) w_take[c] && client_wvalid[c] |-> client_wlast[c] == take_last[c]);
 
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -98,5 +98,24 @@ module hd_axi_wr_chk
 
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  // ---------------------------------------------------------------------------
+  // Flush
+  // ---------------------------------------------------------------------------
+
+  a_no_grant_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> grant == '0);
+
+  a_no_offer_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(flush) |-> req_valid == '0);
+
+  logic flush_q;
+
+  always_ff @(posedge clk) begin
+    flush_q <= rst_n && flush;
+  end
+
+  a_no_offer_after_flush_f :
+  assert property (@(posedge clk) !rst_n || !flush_q || flush || req_valid == '0);
 
 endmodule

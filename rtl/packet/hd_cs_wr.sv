@@ -38,6 +38,8 @@ module hd_cs_wr
   logic [BEAT_W-1:0] beat_out;
   logic [ CNT_W-1:0] beat_count;
   logic [ CNT_W-1:0] unclaimed;
+  logic              discard;
+  logic              drop_beat;
 
   hd_fifo #(
       .WIDTH(BEAT_W),
@@ -45,7 +47,7 @@ module hd_cs_wr
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (flush),
+      .flush    (1'b0),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  ({in_strb, in_data}),
@@ -76,17 +78,34 @@ module hd_cs_wr
   assign to_page = 9'd256 - 9'(next_addr[11:4]);
   assign burst_max = (to_page < 9'(BURST_BEATS)) ? CNT_W'(to_page) : CNT_W'(BURST_BEATS);
   assign burst_beats = (unclaimed < burst_max) ? unclaimed : burst_max;
-  assign issue       = !axi.awvalid && running && len_in_ready &&
+  assign issue       = !axi.awvalid && running && !flush && !start && len_in_ready &&
                        (outstanding < OUT_W'(OUTSTANDING)) &&
                        ((unclaimed >= burst_max) || (in_end && unclaimed != '0));
   assign aw_fire = axi.awvalid && axi.awready;
   assign b_fire = axi.bvalid && axi.bready;
 
+  // A flush keeps an offered address up until it is taken and keeps the
+  // beats of every burst whose address was taken, because the arbiter
+  // expects them. Beats that no burst claims are dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi.awvalid <= 1'b0;
+    end else if (aw_fire) begin
+      axi.awvalid <= 1'b0;
+    end else if (issue) begin
+      axi.awvalid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      axi.awaddr <= next_addr;
+      axi.awlen  <= 8'(burst_beats - 1'b1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      axi.awvalid <= 1'b0;
-      axi.awaddr  <= '0;
-      axi.awlen   <= '0;
       next_addr   <= '0;
       unclaimed   <= '0;
       outstanding <= '0;
@@ -98,12 +117,7 @@ module hd_cs_wr
         next_addr <= base_addr;
         error     <= 1'b0;
       end else if (issue) begin
-        axi.awvalid <= 1'b1;
-        axi.awaddr  <= next_addr;
-        axi.awlen   <= 8'(burst_beats - 1'b1);
-        next_addr   <= next_addr + (ADDR_W'(burst_beats) << 4);
-      end else if (aw_fire) begin
-        axi.awvalid <= 1'b0;
+        next_addr <= next_addr + (ADDR_W'(burst_beats) << 4);
       end
       unclaimed   <= unclaimed + CNT_W'(in_valid && in_ready) - (issue ? burst_beats : '0);
       outstanding <= outstanding + OUT_W'(aw_fire) - OUT_W'(b_fire);
@@ -119,7 +133,7 @@ module hd_cs_wr
   ) u_lens (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (flush),
+      .flush    (1'b0),
       .in_valid (aw_fire),
       .in_ready (len_in_ready),
       .in_data  (axi.awlen),
@@ -139,11 +153,22 @@ module hd_cs_wr
   assign axi.wdata      = beat_out[AXI_DATA_W-1:0];
   assign axi.wstrb      = beat_out[BEAT_W-1:AXI_DATA_W];
   assign axi.wlast      = w_index == len_out;
-  assign beat_out_ready = axi.wvalid && axi.wready;
+  assign drop_beat      = (flush || discard) && (len_count == '0) && !axi.awvalid && beat_out_valid;
+  assign beat_out_ready = (axi.wvalid && axi.wready) || drop_beat;
   assign axi.bready     = running;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
+      discard <= 1'b0;
+    end else if (flush) begin
+      discard <= 1'b1;
+    end else if ((len_count == '0) && !axi.awvalid && (beat_count == '0)) begin
+      discard <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       w_index <= '0;
     end else if (axi.wvalid && axi.wready) begin
       w_index <= axi.wlast ? '0 : w_index + 8'd1;

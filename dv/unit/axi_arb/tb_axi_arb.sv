@@ -217,10 +217,15 @@ module axi_arb_env
   // Read clients
   // ---------------------------------------------------------------------------
 
+  // A burst accepted during a flush never reaches the port, and the arbiter
+  // answers it with zero data and OKAY.
   typedef struct {
     logic [ADDR_W-1:0] addr;
     int                len;
+    bit                sunk;
   } burst_t;
+
+  int sunk_bursts;
 
   int rd_done[RD_CLIENTS];
   int rd_sent[RD_CLIENTS];
@@ -233,16 +238,18 @@ module axi_arb_env
     assign rd_client[c].rready = 1'b1;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
+      if (!rst_n) begin
         rd_client[c].arvalid <= 1'b0;
         issued.delete();
         beat = 0;
       end else begin
+        // an offered address stays up through a flush, and nothing new starts
         if (rd_client[c].arvalid && rd_client[c].arready) begin
-          issued.push_back('{rd_client[c].araddr, int'(rd_client[c].arlen)});
+          issued.push_back('{rd_client[c].araddr, int'(rd_client[c].arlen), flush});
           rd_client[c].arvalid <= 1'b0;
           rd_sent[c]++;
-        end else if (!rd_client[c].arvalid && rd_sent[c] < bursts && chance(30)) begin
+          if (flush) sunk_bursts++;
+        end else if (!rd_client[c].arvalid && !flush && rd_sent[c] < bursts && chance(30)) begin
           int len;
           len = int'($urandom % 16);
           rd_client[c].arvalid <= 1'b1;
@@ -251,7 +258,9 @@ module axi_arb_env
         end
         if (rd_client[c].rvalid) begin
           if (issued.size() == 0) fail($sformatf("read data for idle client %0d", c));
-          if (rd_client[c].rdata !== pattern(c, issued[0].addr + 32'(16 * beat)))
+          if (issued[0].sunk && (rd_client[c].rdata !== '0 || rd_client[c].rresp !== AXI_RESP_OKAY))
+            fail($sformatf("answer to a flushed read on client %0d", c));
+          if (!issued[0].sunk && rd_client[c].rdata !== pattern(c, issued[0].addr + 32'(16 * beat)))
             fail($sformatf("read data mismatch on client %0d", c));
           if (rd_client[c].rlast !== (beat == issued[0].len))
             fail($sformatf("RLAST misplaced on client %0d", c));
@@ -283,17 +292,19 @@ module axi_arb_env
     assign wr_client[c].bready = 1'b1;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
+      if (!rst_n) begin
         wr_client[c].awvalid <= 1'b0;
         wr_client[c].wvalid  <= 1'b0;
         pending.delete();
         beat = 0;
       end else begin
+        // every accepted burst gets its beats, in a flush too
         if (wr_client[c].awvalid && wr_client[c].awready) begin
-          pending.push_back('{wr_client[c].awaddr, int'(wr_client[c].awlen)});
+          pending.push_back('{wr_client[c].awaddr, int'(wr_client[c].awlen), flush});
           wr_client[c].awvalid <= 1'b0;
           wr_sent[c]++;
-        end else if (!wr_client[c].awvalid && wr_sent[c] < bursts && chance(30)) begin
+          if (flush) sunk_bursts++;
+        end else if (!wr_client[c].awvalid && !flush && wr_sent[c] < bursts && chance(30)) begin
           int len;
           len = int'($urandom % 16);
           wr_client[c].awvalid <= 1'b1;
@@ -532,21 +543,14 @@ module axi_arb_env
       repeat (3) @(posedge clk);
       if (!(rd_idle && wr_idle)) fail("idle dropped during flush");
       flush <= 1'b0;
-      $display("%s: flush drained, %0d zero-strobe beats", NAME, zero_beats);
-      for (int c = 0; c < RD_CLIENTS; c++) begin
-        rd_sent[c] = 0;
-        rd_done[c] = 0;
-      end
-      for (int c = 0; c < WR_CLIENTS; c++) begin
-        wr_sent[c] = 0;
-        wr_done[c] = 0;
-      end
+      $display("%s: flush drained, %0d offered bursts answered by the arbiter", NAME, sunk_bursts);
     end
 
     while (total_done() != (RD_CLIENTS + WR_CLIENTS) * bursts) @(posedge clk);
     repeat (5) @(posedge clk);
     if (!(rd_idle && wr_idle)) fail("arbiters not idle at the end");
-    if (rd_errors_seen != rd_errors_sent && flush_at == 0) fail("read error count at the clients");
+    if (zero_beats != 0) fail("beats without strobes on the port");
+    if (rd_errors_seen != rd_errors_sent) fail("read error count at the clients");
     if (rd_error_reports != rd_errors_sent) fail("read error reports missing");
     if (wr_error_reports != wr_errors_sent) fail("write error reports");
     $display("%s: reads %0d, writes %0d, read error beats %0d, write errors %0d", NAME,
