@@ -103,21 +103,35 @@ The choices below are made where the specification is silent.
 3. Sequencing
 =============
 
-Tiles take the three slots in turn. A validated job is handed over when the
-next slot is free. ``job_ingest``, ``job_dwt``, ``job_quant`` and
-``job_sched`` are offered the same job, token and layout and each completes
-its own handshake. The token carries the descriptor slot, the tile slot and a
-four-bit tile count.
+Tiles take the three slots in turn. A validated job is given the next slot
+when that slot is free and the front offer register is empty. The job is
+then copied into the offer register, and ``job_ingest``, ``job_dwt``,
+``job_quant`` and ``job_sched`` are offered the same job, token and layout
+from it. Each unit completes its own handshake. The token carries the
+descriptor slot, the tile slot and a four-bit tile count.
+
+The loader's job register is released in the clock in which the slot is
+given, not when the last front unit takes the job. The next descriptor is
+therefore loaded (130 clocks) and validated while the front units are
+still taking or running the current tile, and its verdict waits in the
+checker. Validation takes about 300 clocks plus 15 a band, and up to about
+15,000 clocks for the largest node counts. It adds nothing to the tile
+period as long as the front stage spends longer on a tile than the load and
+validation of the next descriptor. A short tile followed by a descriptor
+with many bands can still wait for that verdict. The cost is a second copy
+of the decoded job in flops. A refusal is written as soon as its verdict is
+ready, also while an offer is open.
 
 The slot layout is computed once per tile. ``base`` is
 ``WORK_BASE + slot * SLOT_SIZE``, and ``code_base`` and ``table_base`` are
 absolute addresses, ``base + K * C`` and ``base + K * (C + A)``.
 
 The rate and packet stages share a second job register, which the loader
-refills from the RAM before each offer (about 130 clocks). ``job_rate`` is
-offered after ``done_coding`` of the tile and ``done_rate`` of the previous
-one. ``job_t2`` and ``job_cs`` are offered together after ``done_rate`` when
-the previous packet tile has completed. ``done_packet`` writes the status
+refills from the RAM before each offer (about 130 clocks). A back load
+goes ahead of a front load that has not started. ``job_rate`` is offered
+after ``done_coding`` of the tile and ``done_rate`` of the previous one.
+``job_t2`` and ``job_cs`` are offered together after ``done_rate`` when the
+previous packet tile has completed. ``done_packet`` writes the status
 entry, frees the slot and the descriptor. It is held off while the status
 queue is full. Flags of ``done_coding`` and ``done_rate`` are kept per slot
 and ORed into the entry.
@@ -125,9 +139,9 @@ and ORed into the entry.
 4. Abort
 ========
 
-An abort starts on ``CTRL.ABORT`` with a tile in flight, on an AXI error
-report, or on a completion with a result other than OK. The states are
-listed below.
+The abort behaviour at the ports and the status entries are specified in
+the interface datasheet, section 8. The sequencer implements them with the
+states listed below.
 
 .. list-table::
    :header-rows: 1
@@ -147,31 +161,32 @@ listed below.
      - high
      - One status entry for every taken slot, oldest first, waiting for
        room in the status queue. Every descriptor of those tiles is freed.
+       After the last slot the ports are checked again, and the state
+       returns to DRAIN if any ``axi_idle`` bit is low.
    * - HALT
      - low
      - ``STATE.HALTED`` is set and the HALTED cause is raised on entry.
        ``RESUME`` returns to RUN, ``FLUSH`` also empties the queue.
 
-The error code goes to the tile that owns the transaction, as listed below.
-When several causes arrive in one clock, port A read wins, then port A
-write, port B read, port B write and the completions. A named tile that has
-already left takes the error on the oldest tile instead.
+The cause is latched in the clock in which the abort starts, with its slot
+and, for a ``done_packet`` result, its byte count and flags. The slot of an
+AXI error is taken from the pointers below.
 
 .. list-table::
    :header-rows: 1
 
    * - Source
-     - Tile
+     - Slot
    * - Port A read ID 0
-     - Tile last taken by ``hd_ingest``
+     - ``ingest_slot``, set by the ``job_ingest`` handshake
    * - Port A read ID 1, port B write ID 0 to 15
-     - Oldest tile not yet taken by ``hd_rate``
+     - ``rate_slot``, the next slot to be offered to ``hd_rate``
    * - Port A write
-     - Oldest tile without ``done_front``
+     - ``front_oldest``, the oldest taken slot without ``done_front``
    * - Port B read ID 0
-     - Tile last taken by ``hd_rate``
+     - ``rate_current``, set by the ``job_rate`` handshake
    * - Port B read ID 1, port B write ID 16
-     - Tile last taken by ``hd_cs``
+     - ``packet_current``, set by the ``job_cs`` handshake
 
 A validated descriptor that has no slot yet stays in the queue and is
 validated again after ``RESUME``.
@@ -193,12 +208,25 @@ is mapped back to the client through the ``ID_MAP`` parameter.
 ``hd_axi_pkg::port_b_write_id_map`` gives lane *n* ID *n* and the last
 client ID 16.
 
-While ``flush`` is high no new burst is granted, read data and write
-responses are accepted and dropped, and the remaining beats of a granted
-write burst are sent with no strobes, because its client may already have
-dropped its data. ``idle`` is high when no address is pending, no W beat is
-queued and no burst is outstanding. ``err_valid`` pulses one clock after
-every ``SLVERR`` or ``DECERR`` beat or response, with its ID.
+While ``flush`` is high no burst is granted to the port. The units keep an
+address they already offer until it is taken, and keep the beats of every
+write burst whose address was taken. The arbiter therefore accepts every
+address offered during a flush without passing it on, and answers it
+itself: a read gets its beats with zero data and ``OKAY``, and a write has
+its beats taken and gets an ``OKAY`` response. These answers follow the
+client's real responses, because the units count responses in order.
+Granted write bursts are sent with the beats of their client. Read data and
+write responses reach their clients as usual, and ``RREADY`` is held high.
+``idle`` is high when no address is pending or offered, no W beat is
+queued, no burst is outstanding and no answer is owed. ``err_valid``
+pulses one clock after every ``SLVERR`` or ``DECERR`` beat or response,
+with its ID.
+
+Because ``hd_ctrl`` ends a flush only after a clock with every ``idle``
+high, no unit can still offer an address when the flush ends. In
+particular the block fetch of ``hd_cbsched`` cannot finish a stale block
+after a flush. The bound checkers assert this (``a_no_offer_after_flush``
+in both arbiter checkers and ``a_flush_until_idle`` in ``hd_ctrl_chk``).
 
 6. Verification
 ===============
@@ -207,10 +235,12 @@ The bound checkers are ``hd_ctrl_chk`` and ``hd_axi_rd_chk`` with
 ``hd_axi_wr_chk``. They cover the APB phases, PSLVERR with PREADY, the
 130-clock submit, queue and status counts, held job offers, flush until idle,
 AXI VALID stability, burst legality, outstanding limits, responses that match
-an outstanding burst and the RREADY rule.
+an outstanding burst, the RREADY rule, no grant during a flush and no
+address offered when a flush ends. The flush rules are written twice, as
+concurrent properties and as single clocked expressions for the proof flow.
+No proof has been run on them.
 
-The tests below were run with ``python3 scripts/run_tests.py --only
-ctrl,axi_arb``, and all of them pass.
+The tests are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -226,8 +256,9 @@ ctrl,axi_arb``, and all of them pass.
        SPACE cause
    * - ``ctrl_refuse``
      - One descriptor for each refusal reason except NODES
-   * - ``ctrl_nodes``
-     - 4,000 blocks with 8,800 tag-tree nodes, refused with NODES
+   * - ``ctrl_nodes``, ``ctrl_nodes_edge``
+     - 4,000 blocks with 8,800 tag-tree nodes, and exactly BLOCKS_MAX blocks
+       with too many nodes, both refused with NODES
    * - ``ctrl_flow_*``, ``ctrl_validate_*``
      - Random images and tiles, random refusals, stub stages with random
        delays and readiness, slot order, job payload and layout against the
@@ -236,6 +267,12 @@ ctrl,axi_arb``, and all of them pass.
      - Slow status reader, so completions wait for room
    * - ``ctrl_pop_race_s12``
      - STAT_POP in the clock in which an entry enters the empty status queue
+   * - ``ctrl_read_race_s13``
+     - STAT_INFO read whose setup clock meets an entry entering the empty
+       status queue
+   * - ``ctrl_overlap_s14``
+     - The second descriptor is validated while the first offer is held
+       open, and is offered in the clock after it closes
    * - ``ctrl_abort_*``
      - Abort by command, port A read error, coefficient overflow and output
        overflow in mid-traffic, then RESUME or FLUSH
@@ -243,11 +280,36 @@ ctrl,axi_arb``, and all of them pass.
      - Reset in mid-traffic and an access in the first clock after it
    * - ``axi_arb_*``
      - Random clients, random slave latency, responses out of order across
-       IDs, error responses, flush in mid-traffic
+       IDs, error responses, and flushes in mid-traffic with clients that
+       keep their offered addresses, answered by the arbiter
 
 The expected outcome of every descriptor comes from a validation model in
 the testbench written from the encoder specification. Register offsets and
-descriptor fields are taken from ``sw/hd_regs.h`` through DPI-C. Verilator
-``-Wall`` and slang are clean on these blocks, and a Yosys ``read_slang``
-elaboration of ``hd_ctrl`` with both arbiters finds no latch and no undriven
-net. Synthesis, formal proofs and mutation runs have not been made on them.
+descriptor fields are taken from ``sw/hd_regs.h`` through DPI-C.
+
+The results of the last runs are listed below. Each was run with ``make
+test T=<folder or test>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``axi_arb``, six tests
+     - All pass. The flush tests answered 3 and 7 to 8 offered bursts a
+       port inside the arbiters. These were run from a binary built with
+       the runner's options but ``-O0`` for Verilator and the C++.
+   * - ``ctrl``, every test but ``ctrl_overlap_s14``
+     - All eighteen pass. Three reads met an arriving entry in
+       ``ctrl_read_race_s13``.
+   * - ``ctrl_overlap_s14``
+     - Passes. The second verdict was ready 684 clocks after the first
+       offer opened, while it was held. Run from a binary built with the
+       runner's Verilator options and the C++ compiled at ``-O0``.
+   * - Top-level error, abort and reset tests
+     - Not run (``error_response_s1``, ``abort_s1``, ``reset_mid_s1``,
+       ``reset_first_cycle``, ``refuse``, ``queue_full``, ``status_full``,
+       ``regs`` and the smoke tests)
+
+Synthesis and mutation runs have not been made on these blocks since the
+flush rules changed.

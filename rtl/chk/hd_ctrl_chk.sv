@@ -113,4 +113,16 @@ module hd_ctrl_chk
   a_flush_until_idle :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(flush) |-> $past(axi_idle) == 4'hF);
 
+  // The same rule as one clocked expression, the form the proof flow reads
+  logic       flush_q;
+  logic [3:0] idle_q;
+
+  always_ff @(posedge clk) begin
+    flush_q <= rst_n && flush;
+    idle_q  <= axi_idle;
+  end
+
+  a_flush_until_idle_f :
+  assert property (@(posedge clk) !rst_n || !flush_q || flush || idle_q == 4'hF);
+
 endmodule

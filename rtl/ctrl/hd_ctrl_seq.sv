@@ -172,10 +172,10 @@ module hd_ctrl_seq
 
   assign front_enable = (mode == MODE_RUN);
   assign check_start = front_valid && !front_checked && (mode == MODE_RUN);
-  assign verdict_ready = front_valid && front_checked && check_done && !offering;
+  assign verdict_ready = front_valid && front_checked && check_done;
   assign refuse = verdict_ready && (check_reason != REF_NONE);
-  assign assign_slot   = verdict_ready && (check_reason == REF_NONE) && !slot_busy[new_slot]
-      && (mode == MODE_RUN) && !cancel;
+  assign assign_slot   = verdict_ready && (check_reason == REF_NONE) && !offering
+      && !slot_busy[new_slot] && (mode == MODE_RUN) && !cancel;
 
   assign handshake[UNIT_INGEST] = job_ingest.valid && job_ingest.ready;
   assign handshake[UNIT_DWT] = job_dwt.valid && job_dwt.ready;
@@ -183,9 +183,11 @@ module hd_ctrl_seq
   assign handshake[UNIT_SCHED] = job_sched.valid && job_sched.ready;
   assign taken_next = taken | handshake;
 
+  // The descriptor leaves the loader as soon as it has a slot, so the next
+  // one is loaded and validated while the front units still take this one.
   assign commit = assign_slot;
   assign order_pop = assign_slot || refusal_write;
-  assign front_release = refusal_write || (offering && (taken_next == '1));
+  assign front_release = refusal_write || assign_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) begin
@@ -194,6 +196,14 @@ module hd_ctrl_seq
       front_checked <= 1'b1;
     end else if (front_release) begin
       front_checked <= 1'b0;
+    end
+  end
+
+  hd_job_t offer_job;
+
+  always_ff @(posedge clk) begin
+    if (assign_slot) begin
+      offer_job <= front_job;
     end
   end
 
@@ -224,7 +234,7 @@ module hd_ctrl_seq
   hd_job_t   front_offer;
   hd_token_t front_tok;
 
-  assign front_offer = with_tile(front_job, slot_tile_index[offer_slot], slot_box[offer_slot]);
+  assign front_offer = with_tile(offer_job, slot_tile_index[offer_slot], slot_box[offer_slot]);
   assign front_tok = token_of(offer_slot, slot_desc, slot_seq);
 
   assign job_ingest.valid = offering && !taken[UNIT_INGEST];
@@ -501,12 +511,17 @@ module hd_ctrl_seq
             report_slot <= retire_slot;
           end
         end
+        // The ports are checked again after the entries, so that the flush
+        // never ends while a unit still offers an address.
         MODE_REPORT: begin
           if (report_skip || report_write) begin
             report_step <= report_step + 2'd1;
             report_slot <= next_slot(report_slot);
-            if (report_last) begin
+            if (report_last && axi_idle == '1) begin
               mode <= MODE_HALT;
+            end else if (report_last) begin
+              mode       <= MODE_DRAIN;
+              hold_count <= '0;
             end
           end
         end
@@ -521,7 +536,7 @@ module hd_ctrl_seq
 
   assign flush     = (mode == MODE_DRAIN) || (mode == MODE_REPORT);
   assign halted    = (mode == MODE_HALT);
-  assign ev_halted = (mode == MODE_REPORT) && report_last;
+  assign ev_halted = (mode == MODE_REPORT) && report_last && (axi_idle == '1);
   assign discard   = halted && cmd_flush;
   assign busy      = (slot_busy != '0) || flush;
 

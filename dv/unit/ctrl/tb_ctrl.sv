@@ -238,6 +238,7 @@ module tb_ctrl;
   int        ready_pct = 50;
   int        delay_max = 200;
   bit        stages_hold;
+  bit        quant_hold;
   hd_token_t front_seen          [$];
   job_desc   in_flight           [$];
   int        tile_flags          [int];
@@ -378,7 +379,7 @@ module tb_ctrl;
       end
       job_ingest.ready <= !stages_hold && chance(ready_pct);
       job_dwt.ready    <= !stages_hold && chance(ready_pct);
-      job_quant.ready  <= !stages_hold && chance(ready_pct);
+      job_quant.ready  <= !stages_hold && !quant_hold && chance(ready_pct);
       job_sched.ready  <= !stages_hold && chance(ready_pct);
 
       // front completion, in order
@@ -1094,6 +1095,80 @@ module tb_ctrl;
     $display("pops that took an arriving entry: %0d", bypass_hits);
   endtask
 
+  // Two tiles with hd_quant held off the first offer. The second descriptor
+  // must be loaded and validated while that offer is still open, and be
+  // offered in the clock after the first offer closes.
+  task automatic test_overlap();
+    bit err;
+    int waited;
+    set_work_area();
+    new_image();
+    quant_hold = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      job_desc job;
+      job = next_job(0);
+      model_submit(job);
+      submit(job, err);
+      if (err) fail("submit refused");
+    end
+    waited = 0;
+    @(negedge clk);
+    while (!(u_dut.u_seq.offering && u_dut.u_seq.verdict_ready)) begin
+      @(negedge clk);
+      if (++waited > 40000) fail("second descriptor not validated while the first is offered");
+    end
+    $display("second verdict ready while the first offer is open, after %0d clocks", waited);
+    quant_hold = 1'b0;
+    while (u_dut.u_seq.offering) @(negedge clk);
+    @(negedge clk);
+    if (!u_dut.u_seq.offering) fail("second tile not offered in the clock after the first offer");
+    wait_idle(400);
+  endtask
+
+  // STAT_INFO read whose setup clock meets an entry arriving in the empty
+  // status queue. The read returns the queue as it was, and the next read
+  // sees the entry.
+  int read_race_hits = 0;
+  bit read_race_seen;
+
+  always @(posedge clk) begin
+    if (apb.psel && !apb.penable && !apb.pwrite
+        && (32'(apb.paddr) == hd_c_const("HD_REG_STAT_INFO")) && u_dut.status_push
+        && !u_dut.status_valid) begin
+      read_race_seen <= 1'b1;
+    end
+  end
+
+  task automatic test_read_race();
+    int unsigned value;
+    bit          err;
+    set_work_area();
+    for (int i = 0; i < 60 && read_race_hits < 3; i++) begin
+      job_desc job;
+      new_image();
+      job = next_job(0);
+      job.ncomp = 0;
+      submit(job, err);
+      if (err) fail("submit refused");
+      repeat ($urandom % 3) @(posedge clk);
+      do begin
+        read_race_seen = 1'b0;
+        reg_read("HD_REG_STAT_INFO", value);
+        if (read_race_seen) begin
+          read_race_hits++;
+          if ((value & hd_c_const("HD_STAT_INFO_VALID")) != 0)
+            fail("a read saw an entry written in its setup clock");
+          reg_read("HD_REG_STAT_INFO", value);
+          if ((value & hd_c_const("HD_STAT_INFO_VALID")) == 0)
+            fail("the read after a racing entry does not see it");
+        end
+      end while ((value & hd_c_const("HD_STAT_INFO_VALID")) == 0);
+      reg_write_ok("HD_REG_STAT_POP", 1);
+    end
+    if (read_race_hits == 0) fail("no read met an arriving entry");
+    $display("reads that met an arriving entry: %0d", read_race_hits);
+  endtask
+
   // Directed job whose tag trees exceed the limit with blocks within it.
   // Four LL-only components of 5 x 200 blocks in precincts one block high
   // give 4,000 blocks and 8,800 nodes.
@@ -1189,6 +1264,8 @@ module tb_ctrl;
 
     case (test)
       "regs":   test_regs();
+      "read_race": test_read_race();
+      "overlap": test_overlap();
       "full":   test_full();
       "refuse": test_refuse();
       "flow": begin
