@@ -250,12 +250,17 @@ are listed below.
      - ``AXI_B_WRITE``
 
 An abort raises ``flush``, which reaches every unit and all four arbiters in
-the same clock. The arbiters then grant no new burst, accept and drop the
-remaining read data and write responses, and finish granted write bursts
-with empty strobes. ``hd_ctrl`` holds ``flush`` until all four ``axi_idle``
-bits are high, writes the status entries of the aborted tiles and halts the
-queue. A completion with a result other than ``OK`` on any ``done_*``
-interface starts the same sequence.
+the same clock. The arbiters then grant no new burst to the ports. A unit
+keeps an address it already offers until it is taken, delivers the beats of
+every write burst whose address was taken, and drops everything else. The
+arbiters accept each address offered during the flush without issuing it
+and answer it themselves, with zero read data or a write response of
+``OKAY``, after the client's real responses. ``hd_ctrl`` holds ``flush``
+until all four ``axi_idle`` bits are high, writes the status entries of the
+aborted tiles, checks the ports again and halts the queue. A completion
+with a result other than ``OK`` on any ``done_*`` interface starts the same
+sequence. A unit added later must follow the same rules, or a flush can
+leave a port waiting for beats that never come.
 
 5. File Lists
 =============

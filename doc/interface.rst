@@ -73,15 +73,43 @@ follow the AXI4 specification with the port letter in front, for example
 2. Reset
 ========
 
-``rst_n`` is sampled on the clock. While it is low, ``pready`` is low, every
-AXI ``VALID`` and ``READY`` output is low and ``irq`` is low. The first clock
-edge with ``rst_n`` high leaves reset, and an APB access or AXI handshake may
-start in that cycle. Reset clears the descriptor queue, the status queue, the
-staging registers, the work-area registers, the interrupt state and the
-performance counters. A reset in the middle of traffic abandons every
-outstanding AXI transaction. The memory system behind the ports must be reset
-with the encoder, because the encoder never accepts the responses of
-transactions issued before the reset.
+``rst_n`` is sampled on the clock, and the state is reset at every rising
+edge at which it is low. While ``rst_n`` is low, ``pready``, ``pslverr``,
+``irq`` and every AXI ``VALID`` and ``READY`` output (``ARVALID``,
+``RREADY``, ``AWVALID``, ``WVALID`` and ``BREADY``) are low, so no port
+accepts a transfer. ``prdata`` is zero from the first such edge.
+
+A reset stops every tile at once. It writes no status entry and completes
+no AXI transaction, so a reset in the middle of traffic abandons every
+outstanding burst, including write bursts whose data was only partly sent.
+The memory system behind the ports must be reset with the encoder, because
+the encoder never accepts the responses of transactions issued before the
+reset.
+
+The state after reset is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value after reset
+   * - Descriptor queue and status queue
+     - Empty, ``STATE`` reads zero
+   * - ``DESC`` staging words
+     - Zero
+   * - ``WORK_BASE``, ``SLOT_SIZE``, ``IRQ_ENABLE``, ``IRQ_STATUS``
+     - Zero
+   * - Performance counters
+     - Zero, counting from the first clock after reset
+   * - Main header of the current image
+     - None, so the first descriptor must be a first tile
+   * - Abort state
+     - Running, not halted
+
+The first clock edge with ``rst_n`` high leaves reset. An APB access may
+start in that clock and completes as it would at any later time, including
+a ``SUBMIT``. A descriptor submitted then is handled like any other, and its
+first AXI address appears no earlier than the second clock after reset.
 
 The encoder has one clock domain and one reset, so no reset of part of the
 block exists.
@@ -436,7 +464,7 @@ The result codes of a status entry are listed below.
      - A quantized magnitude needs more than Mb bits (too few guard bits)
    * - 0x08
      - ``ABORTED``
-     - The tile was in flight when an abort happened
+     - The tile was in flight when an abort happened (section 8)
 
 The flags of a completed tile are listed below.
 
@@ -459,9 +487,10 @@ The flags of a completed tile are listed below.
      - ``EOC``
      - The output ends with EOC
 
-``STAT_BYTES`` counts the bytes written at ``OUT_ADDR`` and is zero for a
-refused tile. An entry is written only after every write of the tile's output
-has its response, so the bytes are in memory when software sees the entry.
+``STAT_BYTES`` counts the bytes written at ``OUT_ADDR`` for ``OK`` and holds
+``OUT_CAP`` for ``OUT_FULL``. It is zero for every other result. An entry of a
+completed tile is written only after every write of the tile's output has its
+response, so the bytes are in memory when software sees the entry.
 
 7. Work Area and Tile Slots
 ===========================
@@ -483,24 +512,186 @@ outputs apart.
 8. Errors and Abort
 ===================
 
-An abort starts on a write of ``CTRL.ABORT``, on an error response on either
-port, and on an output overflow. It stops every tile in flight. The encoder
-issues no new AXI transaction, completes the write bursts whose address it
-has sent, accepts every outstanding response, and then writes one status
-entry for every tile that was in flight: the tile that caused the abort gets
-its error code, every other tile ``ABORTED``. The queue is then halted with
-``STATE.HALTED`` set and the ``HALTED`` cause raised. Queued descriptors
-stay until software writes ``CTRL.RESUME``, which continues with the next
-queued descriptor, or ``CTRL.FLUSH``, which discards them without status
-entries. Commands other than ``ABORT`` are ignored while the queue is not
-halted, and ``ABORT`` is ignored while it is halted or idle.
+8.1 Abort sequence
+------------------
 
-An error response always names the tile that owns the transaction, because
-every transaction belongs to exactly one tile. When two errors arrive in the
-same clock, the one on port A is reported. Errors that arrive after the abort
-has started are counted but not reported.
+A tile is in flight from the clock in which its descriptor is given a tile
+slot until its status entry is written. An abort stops every tile in flight.
+It starts in the clock in which one of the following happens while the queue
+runs (``STATE.HALTED`` clear and no abort in progress):
 
-A refused descriptor does not abort the tiles in flight.
+* a write of ``CTRL.ABORT`` while ``STATE.BUSY`` is set,
+* an ``SLVERR`` or ``DECERR`` response on any channel of either port,
+* a tile completion with a result other than ``OK`` (``OUT_FULL`` or
+  ``COEF_OVERFLOW``).
+
+From the clock after the abort starts, ``STATE.BUSY`` stays set until the
+queue halts, and the encoder behaves as follows.
+
+1. No stage is given a tile, no descriptor is loaded, validated or refused,
+   and no status entry of a completed tile is written. A completion that
+   arrives now is dropped and its tile is reported by the abort.
+2. No address is granted to a port after the clock in which the abort
+   starts, so ``ARVALID`` and ``AWVALID`` rise at most once more, in the
+   next clock. An address on a port stays until its handshake.
+3. A unit that still offers an address inside the encoder has it accepted
+   and answered inside the encoder, so it never appears on a port.
+4. Every write burst whose address was issued receives all its beats with
+   their own data and strobes. ``RREADY`` and ``BREADY`` stay high, and
+   every outstanding read burst and write response is accepted.
+5. When both ports have no outstanding transaction, and no sooner than
+   eight clocks after the start, one status entry is written for every
+   tile in flight, oldest first, each as soon as the status queue has room.
+6. The queue halts. ``STATE.HALTED`` is set, ``STATE.BUSY`` clears and the
+   ``HALTED`` cause is raised in the same clock.
+
+No transaction is lost, because every address issued before the abort
+completes with all its beats and its response, and none is issued after
+it. The abort completes only when the memory system has answered every
+outstanding transaction, so a port held off (``WREADY`` or ``RVALID`` low
+for a long time) delays the halt by as long. Error responses that arrive
+after the abort has started are accepted and ignored.
+
+8.2 Status entries of an abort
+------------------------------
+
+The tile that caused the abort (the faulting tile) gets the result of its
+cause, and every other tile in flight gets ``ABORTED``. An abort by command
+has no faulting tile. ``STAT_BYTES`` is zero in every entry written by an
+abort except ``OUT_FULL``, where it is ``OUT_CAP``. ``FLAGS`` holds the
+``AREA_OVERFLOW`` and ``BUDGET_IMPOSSIBLE`` flags that the coding and rate
+stages had reported for the tile before the abort, and for ``OUT_FULL``
+also ``MAIN_HEADER`` as for a completed tile. The ``DONE`` cause is raised
+for every entry and the ``ERROR`` cause for every entry of a result other
+than ``OK``.
+
+The bytes at ``OUT_ADDR`` of an aborted or faulting tile are undefined,
+except that nothing is written outside ``OUT_ADDR`` to ``OUT_ADDR +
+OUT_CAP - 1``, and for ``OUT_FULL`` the first ``OUT_CAP`` bytes of the
+tile's output are written.
+
+The faulting tile of each cause is listed below. The tile stages named
+are those of the encoder specification (front, coding, rate and packet).
+When two causes meet in one clock, the first row of the table wins. When
+the named tile is no longer in flight, the oldest tile in flight is the
+faulting tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Port, channel, ID
+     - Result
+     - Faulting tile
+   * - Error on a pixel read
+     - A, read, 0
+     - ``AXI_A_READ``
+     - The tile last given to the front stage
+   * - Error on a coefficient read (block fetch)
+     - A, read, 1
+     - ``AXI_A_READ``
+     - The oldest tile not yet given to the rate stage
+   * - Error on a coefficient write
+     - A, write, 0
+     - ``AXI_A_WRITE``
+     - The oldest tile whose front stage has not completed
+   * - Error on a pass-table read of the rate stage
+     - B, read, 0
+     - ``AXI_B_READ``
+     - The tile last given to the rate stage
+   * - Error on a pass-table or code-byte read of the packet stage
+     - B, read, 1
+     - ``AXI_B_READ``
+     - The tile last given to the packet stage
+   * - Error on a code-byte or pass-table write of a lane
+     - B, write, 0 to 15
+     - ``AXI_B_WRITE``
+     - The oldest tile not yet given to the rate stage
+   * - Error on a codestream write
+     - B, write, 16
+     - ``AXI_B_WRITE``
+     - The tile last given to the packet stage
+   * - Coefficient overflow
+     - none
+     - ``COEF_OVERFLOW``
+     - The tile whose front stage reports it
+   * - Output capacity overflow
+     - none
+     - ``OUT_FULL``
+     - The tile whose packet stage reports it, after it has written
+       ``OUT_CAP`` bytes
+   * - ``CTRL.ABORT``
+     - none
+     - none
+     - None, every tile in flight gets ``ABORTED``
+
+An error on a coefficient read or a lane write is given to the oldest tile
+of the coding stage, because the port does not tell which tile the block
+belongs to. When blocks of two tiles are in the coding stage, an error on
+a block of the later tile is reported on the earlier one, and the later
+one gets ``ABORTED``.
+
+A command abort gives the same entries whatever stage the tiles are in:
+every tile in flight, in the front, coding, rate or packet stage, or
+waiting between them, gets ``ABORTED`` with no bytes.
+
+8.3 Events that do not abort
+----------------------------
+
+The events below end or mark one tile only, and every other tile goes on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status entry
+   * - A code block's bytes reach the end of its code-byte area
+     - The tile completes with ``OK`` and its real byte count, with
+       ``AREA_OVERFLOW`` set. The block stops at its last pass that fits.
+   * - A layer's budget is below its mandatory bytes
+     - The tile completes with ``OK`` and a valid codestream, with
+       ``BUDGET_IMPOSSIBLE`` set.
+   * - A descriptor breaks a rule of the encoder specification
+     - ``REFUSED`` with the reason in ``FLAGS``, no bytes and no AXI
+       transaction, written as soon as validation ends and the status
+       queue has room. Refusal reasons are those of the encoder
+       specification, section 10, and every reason behaves alike.
+
+8.4 Resume and flush
+--------------------
+
+After an abort the queue stays halted. The descriptors that had no tile
+slot when the abort started stay queued, in submission order, and are
+validated again when the queue runs. The commands are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - State
+     - Effect
+   * - ``RESUME``
+     - Halted
+     - ``STATE.HALTED`` clears, and the oldest queued descriptor is loaded
+       and validated
+   * - ``FLUSH``
+     - Halted
+     - ``STATE.HALTED`` clears and every queued descriptor is discarded
+       without a status entry. ``SPACE`` is raised if the queue was full.
+   * - ``RESUME`` and ``FLUSH`` together
+     - Halted
+     - As ``FLUSH``
+   * - ``RESUME`` or ``FLUSH``
+     - Not halted
+     - Ignored
+   * - ``ABORT``
+     - Halted, abort in progress, or ``STATE.BUSY`` clear
+     - Ignored
+   * - ``ABORT`` with ``RESUME`` or ``FLUSH``
+     - Running with ``STATE.BUSY`` set
+     - Abort; the other commands are ignored
+
+Status entries already in the status queue are kept by both commands.
 
 9. AXI Behaviour
 ================
@@ -573,8 +764,9 @@ The encoder obeys the following rules, which the memory system may rely on.
 * ``VALID`` outputs, once raised, stay high with stable payload until the
   handshake.
 
-An error response (``SLVERR`` or ``DECERR``) ends the tile that owns it
-(section 8). ``EXOKAY`` is treated as ``OKAY``.
+An error response (``SLVERR`` or ``DECERR``) on any beat of a read burst or
+on a write response starts an abort (section 8). ``EXOKAY`` is treated as
+``OKAY``.
 
 10. Concurrent Requests
 =======================
@@ -594,8 +786,17 @@ their outcome, are listed below.
    * - ``STAT_POP`` while the status queue is empty
      - ``pslverr``; nothing changes
    * - ``STAT_POP`` in the clock in which a status entry is written
-     - Both happen; the pop removes the old head, or the new entry if the
-       queue was empty
+     - Both happen. The pop removes the old head, or the new entry if the
+       queue was empty, in which case that entry is never read but still
+       raises its causes and counts in ``PERF_TILES``
+   * - Read of a ``STAT_*`` or ``STATE`` register in the clock in which a
+       status entry is written
+     - The value is taken in the setup clock of the access, so an entry
+       written in that clock or later is seen only by the next read
+   * - ``SUBMIT`` right after a ``SUBMIT`` (back to back)
+     - The second starts after the first has ended, because a ``SUBMIT``
+       holds ``pready`` low while it is copied, and each is accepted or
+       refused on its own
    * - Status entry due while the status queue is full
      - The completing stage waits; no entry is lost
    * - Staging write while tiles are in flight
@@ -606,10 +807,16 @@ their outcome, are listed below.
      - Both cause bits are set
    * - ``IRQ_STATUS`` clear in the clock of a new event of that cause
      - The cause stays set
-   * - ``CTRL.ABORT`` while an abort is in progress or the queue is halted
+   * - ``CTRL.ABORT`` while an abort is in progress, the queue is halted
+       or ``STATE.BUSY`` is clear
      - Ignored
+   * - Abort in the clock of a tile completion or a refusal
+     - The completion or refusal is written as usual, and the abort
+       reports the other tiles in flight
+   * - Tile completion during an abort
+     - Dropped; the tile is reported by the abort
    * - Error responses on both ports in one clock
-     - Port A's is reported; both tiles are ended
+     - Port A's is reported; every tile in flight is ended (section 8)
    * - Responses of different IDs on one port
      - Any order is accepted
    * - Reads and writes of one port in one clock
