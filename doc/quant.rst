@@ -13,10 +13,14 @@ segment of a block (the part of one band row that falls in one block) is
 written as one AXI burst. When the write responses of every row of a block
 row have returned, the block row is reported to ``hd_cbsched``.
 
-The unit handles one tile at a time. It takes a job, builds a table of the
-bands of component 0, streams the component, builds the table of the next
-component, and so on. After the last component it waits for the last write
-response and then reports ``done_front``.
+The band table of a component is built by ``hd_quant_bands`` into one of
+two banks, which are used in turn. The table of the next component is built
+while the current one streams, and the table of the next tile's first
+component while the last component of the current tile streams, so the band
+setup is hidden whenever a component streams for longer than its setup takes.
+Up to two tiles are in the unit, one streaming or draining its writes and one
+being set up or starting to stream. ``done_front`` of a tile is reported
+after its last block-row report.
 
 2. Ports
 ========
@@ -34,7 +38,7 @@ The ports of ``hd_quant`` are listed below.
      - Clock and synchronous reset, active low
    * - ``flush``
      - input
-     - Drops the tile in progress (section 6)
+     - Drops every tile in the unit (section 7)
    * - ``job``
      - ``hd_job_if.unit``
      - Tile job, taken while the unit is idle
@@ -117,7 +121,25 @@ per coefficient. A segment of a block row k starts at word
 layout.coef_stride``. The coefficient stride must be a power of two, as the
 slot layout of the specification makes it.
 
-5. Write Bursts and Readiness
+5. Band Setup and Tiles
+=======================
+
+A job is taken when every component of the previous job has been set up and
+the unit holds fewer than two tiles. The setup of a component starts when a
+bank is free and takes 18 clocks a band, plus 33 for an irreversible band
+(288 clocks for a reversible component of 16 bands, 816 for an irreversible
+one). A bank is held from the start of its setup until the last beat of its
+component has left stage B, the last stage that reads it. Stage A takes beats
+only from the bank of the component in turn, so the first beat of a
+component waits only while its own setup runs.
+
+Every operation carries its bank and its tile, so the two tiles may be in the
+pipeline together. The tile gives the coefficient area's base and stride for
+the address, and the slot and sequence number that go with each report. The
+index of a tile's first block restarts at zero with each tile and runs on
+over its components.
+
+6. Write Bursts and Readiness
 =============================
 
 A row segment is written into a staging buffer of 16 beats, allocated when
@@ -126,7 +148,7 @@ word of the segment has been staged, the segment is queued for writing, so
 the address is raised only when the whole burst's data is buffered. A segment
 that crosses a 4 KB boundary is written as two bursts. The first and last
 beats carry partial strobes where the segment does not fill them. At most
-eight bursts are outstanding.
+16 bursts are outstanding.
 
 The last burst of a block row carries the readiness report, which is issued
 one clock after its write response. Write responses return in issue order,
@@ -137,34 +159,40 @@ expected to be high whenever a report is offered, which the bound checker
 asserts. The unit holds room for one report for every outstanding burst, so
 no report is lost if it is not.
 
-``done_front`` is offered after the last write response of the tile and
-after its last report. Its result is ``AXI_A_WRITE`` after an error
-response, else ``COEF_OVERFLOW`` after an overflow, else ``OK``.
+``done_front`` is offered one clock after the tile's last report, which is
+issued after the response of the tile's last burst. Writes of the next tile
+may still be outstanding then. Its result is ``AXI_A_WRITE`` after an error
+response to one of the tile's bursts, else ``COEF_OVERFLOW`` after an
+overflow in the tile, else ``OK``. Completions leave in the order the jobs
+were taken.
 
-6. Reset and Flush
+7. Reset and Flush
 ==================
 
 While ``rst_n`` is low, ``job.ready``, ``coef.ready``, every AXI valid and
-ready output, ``rowrdy.valid`` and ``done.valid`` are low. A flush drops the
-tile in progress and every row segment not yet announced on the address
+ready output, ``rowrdy.valid`` and ``done.valid`` are low. A flush drops both
+tiles in the unit and every row segment not yet announced on the address
 channel. An address already offered stays up until it is taken, and every
 announced burst still gets its data, so the port is never left in the middle
 of a burst. ``hd_ctrl`` must hold ``flush`` until the port has no outstanding
 write. No job is taken during a flush.
 
-7. Verification
+8. Verification
 ===============
 
-The unit test in ``dv/unit/quant`` drives random tiles through a
-specification model of the band geometry, block numbering, slot layout,
-quantizer and ROI mapping. Band rows interleave at random, with at most two
+The unit test in ``dv/unit/quant`` offers the next job as soon as the
+previous one is taken, so tiles overlap in the unit. It drives random tiles
+through a specification model of the band geometry, block numbering, slot
+layout, quantizer and ROI mapping. Band rows interleave at random, with at most two
 open rows where a test asks for it, and the coefficient stream and the AXI
 slave stall at random. The slave returns write responses after 4 to 60
 clocks. The test checks every word written, that no word is written twice or
 outside a block, burst alignment, length and the 4 KB rule, strobes, that the
 data of a burst never pauses, the order of the reports against the order in
 which the write responses complete the block rows, that each report arrives
-within four clocks of its last response, ``tile_end``, and the result code.
+within four clocks of its last response, the slot and sequence number of
+each report, ``tile_end``, that ``done_front`` follows the tile's last report,
+the outstanding limit, and the result code.
 Reset and flush are applied in the middle of traffic, and the next tile is
 offered in the first clock after they end.
 
@@ -201,21 +229,30 @@ quant`` and pass. The results are listed below.
    * - ``quant_rate_s24``
      - 64 x 64 blocks without stalls, at least 97% of beats taken
      - pass
+   * - ``quant_overlap_s25``, ``quant_overlap97_s26``
+     - Tiles of 72 to 128 samples a side back to back, reversible and
+       irreversible, no clock in which a beat waits for a band table after
+       the first table
+     - pass
 
-The unit was not run at the top level, and no synthesis or timing run was
-made.
+This version of the unit has not been run at the top level. Its synthesis
+result is given in Hoddesdon-J2K Implementation, section 4.5.
 
-8. Limitations
+9. Limitations
 ==============
 
-A row segment is one burst and at most eight bursts are outstanding, so
-narrow blocks limit the rate. With 64-wide blocks the unit takes a beat
-nearly every clock, with 16-wide blocks about 95% of clocks, and with the
-one- and two-wide blocks of a clipped precinct the rate falls to a few
-segments every write-response latency.
+A row segment is one burst and at most 16 bursts are outstanding, so narrow
+blocks limit the rate. A segment narrower than 16 words is a burst of fewer
+than four beats, and the rate falls to 16 segments every write-response
+latency. The rows of one block are contiguous in the coefficient area, but
+a block's next row arrives only after the whole band row, so merging rows
+into one burst would need a staging buffer of several band rows. That was
+not built.
 
-The band setup of a component takes 18 clocks a band, plus 33 for an
-irreversible band, and the coefficient stream is held during it.
+The band setup still holds the stream when a component streams for fewer
+clocks than the next component's setup, which happens for components of
+fewer than about 600 samples (1,600 for 9/7), and at the first component
+after reset or a flush.
 
 ``rowrdy.block_row`` is 8 bits wide, so a band with more than 256 block rows
 (possible only with code blocks one or two rows high) reports the block row

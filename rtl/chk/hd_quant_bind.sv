@@ -30,5 +30,9 @@ bind hd_quant hd_quant_chk #(
     .rowrdy_valid  (rowrdy.valid),
     .rowrdy_ready  (rowrdy.ready),
     .done_valid    (done.valid),
-    .done_ready    (done.ready)
+    .done_ready    (done.ready),
+    .banks_held    (banks_held),
+    .bank_ready    (bank_ready),
+    .entry_valid   (entry_valid),
+    .setup_bank    (setup_bank)
 );

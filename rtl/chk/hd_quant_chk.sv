@@ -26,19 +26,25 @@ module hd_quant_chk
     input logic [            4:0]      free_id,
 
     // ports
-    input logic              coef_ready,
-    input logic              awvalid,
-    input logic              awready,
-    input logic [ADDR_W-1:0] awaddr,
-    input logic [       7:0] awlen,
-    input logic              wvalid,
-    input logic              wready,
-    input logic              bready,
-    input logic [       3:0] outstanding,
-    input logic              rowrdy_valid,
-    input logic              rowrdy_ready,
-    input logic              done_valid,
-    input logic              done_ready
+    input logic                              coef_ready,
+    input logic                              awvalid,
+    input logic                              awready,
+    input logic [                ADDR_W-1:0] awaddr,
+    input logic [                       7:0] awlen,
+    input logic                              wvalid,
+    input logic                              wready,
+    input logic                              bready,
+    input logic [$clog2(WRITES_MAX + 1)-1:0] outstanding,
+    input logic                              rowrdy_valid,
+    input logic                              rowrdy_ready,
+    input logic                              done_valid,
+    input logic                              done_ready,
+
+    // band table banks
+    input logic [1:0] banks_held,
+    input logic [1:0] bank_ready,
+    input logic       entry_valid,
+    input logic       setup_bank
 );
 
   logic              aw_wait_q;
@@ -97,6 +103,18 @@ module hd_quant_chk
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) (32'(outstanding) <= WRITES_MAX));
+
+  // ---------------------------------------------------------------------------
+  // Band table banks
+  // ---------------------------------------------------------------------------
+
+  a_banks_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (banks_held <= 2'd2));
+
+  // a setup never writes the bank of a component that may stream
+  a_setup_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    (!entry_valid || !bank_ready[setup_bank]));
 
   // ---------------------------------------------------------------------------
   // Readiness and completion

@@ -23,109 +23,67 @@ module hd_quant
 );
 
   // ---------------------------------------------------------------------------
-  // Types
+  // Signals
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    QUANT_IDLE,
-    QUANT_SETUP,
-    QUANT_STREAM,
-    QUANT_COMP_END,
-    QUANT_DRAIN,
-    QUANT_DONE
-  } quant_state_e;
-
-  // a coefficient beat as it arrives
-  typedef struct packed {
-    logic [1:0][DWT_W-1:0] data;
-    logic                  pair;
-    logic [COMP_W-1:0]     comp;
-    logic [RES_W-1:0]      res;
-    hd_band_e              band;
-    logic [TILE_W-1:0]     row;
-    logic [TILE_W-1:0]     col;
-    logic                  row_end;
-    logic                  comp_end;
-  } coef_beat_t;
-
-  // one or two words of one band row that fall in one row segment
-  typedef struct packed {
-    logic                  valid;
-    logic [QBAND_W-1:0]    index;
-    logic [COMP_W-1:0]     comp;
-    logic [RES_W-1:0]      res;
-    hd_band_e              band;
-    logic [TILE_W-1:0]     row;
-    logic [TILE_W-1:0]     col;
-    logic                  two;
-    logic [1:0][DWT_W-1:0] data;
-    logic                  row_end;
-    logic                  comp_end;
-    hd_qband_t             geom;
-  } quant_op_t;
-
-  // the same words, located and on their way to quantization
-  typedef struct packed {
-    logic               valid;
-    logic [QBAND_W-1:0] index;
-    logic               two;
-    logic [1:0]         sign;
-    logic [1:0]         roi;
-    logic [PLANE_W-1:0] mb;
-    logic [5:0]         shift;
-    logic               seg_start;
-    logic               seg_end;
-    logic [5:0]         first_x;
-    logic [5:0]         last_x;
-    logic [1:0]         row_offset;
-    hd_qreport_t        report;
-  } place_op_t;
-
-  // ---------------------------------------------------------------------------
-  // Job
-  // ---------------------------------------------------------------------------
-
-  quant_state_e                                  state;
   // The stored descriptor carries fields that only other units use.
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_job_t                                       job_q;
+  hd_job_t                                     job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  hd_token_t                                     tok_q;
-  logic         [     ADDR_W-1:0]                coef_base;
-  logic         [            4:0]                coef_shift;
-  logic         [     COMP_W-1:0]                comp_now;
-  logic                                          overflow_seen;
-  logic                                          write_error_seen;
-  logic                                          live;
-  logic                                          out_of_reset;
-  logic                                          c_overflow;
+  logic                                        live;
+  logic                                        out_of_reset;
+  logic                                        c_overflow;
 
-  logic                                          bands_start;
-  logic                                          bands_busy;
-  logic                                          entry_valid;
-  logic         [    QBAND_W-1:0]                entry_index;
-  hd_qband_t                                     entry;
-  hd_qrect_t    [  ROI_RECTS-1:0]                entry_rects;
-  logic         [      BLOCK_W:0]                first_out;
-  logic         [      BLOCK_W:0]                first_next;
+  tile_rec_t  [            1:0]                tile_rec;
+  logic       [            1:0]                tile_busy;
+  logic       [            1:0]                tile_overflow;
+  logic       [            1:0]                tile_write_error;
+  logic       [            1:0]                done_pending;
+  logic                                        done_head;
+  logic                                        next_tile;
+  logic                                        job_tile;
+  logic                                        job_fire;
 
-  logic                                          advance;
-  logic                                          writer_idle;
-  logic                                          write_error;
-  logic                                          a_take;
-  quant_op_t                                     op_b;
-  place_op_t                                     op_m;
-  place_op_t                                     op_c;
-  logic         [            1:0][    DWT_W-1:0] m_magnitude;
-  logic         [    RECIP_W-1:0]                m_recip;
-  logic         [BEAT_ADDR_W-1:0]                c_row_beat;
-  logic         [            1:0][PRODUCT_W-1:0] c_product_low;
-  logic         [            1:0][PRODUCT_W-1:0] c_product_high;
+  logic                                        setup_pending;
+  logic                                        setup_running;
+  logic       [     COMP_W-1:0]                setup_comp;
+  logic                                        setup_bank;
+  logic                                        setup_end;
+  logic       [            1:0]                banks_held;
+  logic       [            1:0]                bank_ready;
+  logic       [            1:0]                bank_last;
+  logic       [            1:0]                bank_tile;
+  logic                                        stream_bank;
+  logic                                        stream_open;
+  logic                                        bank_release;
 
-  coef_beat_t                                    beat_in;
-  coef_beat_t                                    beat;
-  logic                                          beat_valid;
-  logic                                          skid_ready;
+  logic                                        bands_start;
+  logic                                        bands_busy;
+  logic                                        entry_valid;
+  logic       [    QBAND_W-1:0]                entry_index;
+  hd_qband_t                                   entry;
+  hd_qrect_t  [  ROI_RECTS-1:0]                entry_rects;
+  logic       [      BLOCK_W:0]                first_out;
+
+  logic                                        advance;
+  logic                                        tile_done;
+  logic                                        tile_done_tile;
+  logic                                        write_error;
+  logic                                        write_error_tile;
+  logic                                        a_take;
+  quant_op_t                                   op_b;
+  place_op_t                                   op_m;
+  place_op_t                                   op_c;
+  logic       [            1:0][    DWT_W-1:0] m_magnitude;
+  logic       [    RECIP_W-1:0]                m_recip;
+  logic       [BEAT_ADDR_W-1:0]                c_row_beat;
+  logic       [            1:0][PRODUCT_W-1:0] c_product_low;
+  logic       [            1:0][PRODUCT_W-1:0] c_product_high;
+
+  coef_beat_t                                  beat_in;
+  coef_beat_t                                  beat;
+  logic                                        beat_valid;
+  logic                                        skid_ready;
 
   function automatic logic [4:0] stride_log2(input logic [23:0] stride);
     logic [4:0] result;
@@ -149,104 +107,123 @@ module hd_quant
 
   assign live = rst_n && out_of_reset;
 
-  assign job.ready = live && !flush && (state == QUANT_IDLE);
-  assign bands_start = (state == QUANT_IDLE && job.valid && job.ready)
-                     || (state == QUANT_COMP_END && !op_b.valid && !op_m.valid && !op_c.valid
-                         && comp_now != COMP_W'(job_q.ncomp - 3'd1));
+  // ---------------------------------------------------------------------------
+  // Jobs and tile records
+  // ---------------------------------------------------------------------------
+
+  // A job is taken once every component of the previous one is set up, so
+  // the bands of the next tile are ready when its first beat arrives.
+  assign job.ready = live && !flush && !setup_pending && !setup_running && !tile_busy[next_tile];
+  assign job_fire = job.valid && job.ready;
 
   always_ff @(posedge clk) begin
-    if (job.valid && job.ready) begin
-      job_q      <= job.job;
-      tok_q      <= job.tok;
-      coef_base  <= job.layout.base;
-      coef_shift <= stride_log2(job.layout.coef_stride);
+    if (job_fire) begin
+      job_q                          <= job.job;
+      tile_rec[next_tile].tok        <= job.tok;
+      tile_rec[next_tile].coef_base  <= job.layout.base;
+      tile_rec[next_tile].coef_shift <= stride_log2(job.layout.coef_stride);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      state            <= QUANT_IDLE;
-      comp_now         <= '0;
-      overflow_seen    <= 1'b0;
-      write_error_seen <= 1'b0;
-      first_next       <= '0;
+      next_tile        <= 1'b0;
+      job_tile         <= 1'b0;
+      tile_busy        <= '0;
+      tile_overflow    <= '0;
+      tile_write_error <= '0;
+      done_pending     <= '0;
+      done_head        <= 1'b0;
     end else begin
-      if (write_error) begin
-        write_error_seen <= 1'b1;
+      if (job_fire) begin
+        job_tile                    <= next_tile;
+        next_tile                   <= !next_tile;
+        tile_busy[next_tile]        <= 1'b1;
+        tile_overflow[next_tile]    <= 1'b0;
+        tile_write_error[next_tile] <= 1'b0;
       end
-      case (state)
-        QUANT_IDLE: begin
-          if (job.valid && job.ready) begin
-            state            <= QUANT_SETUP;
-            comp_now         <= '0;
-            overflow_seen    <= 1'b0;
-            write_error_seen <= 1'b0;
-          end
-        end
-
-        QUANT_SETUP: begin
-          if (!bands_busy && !bands_start) begin
-            state      <= QUANT_STREAM;
-            first_next <= first_out;
-          end
-        end
-
-        QUANT_STREAM: begin
-          if (a_take && beat.comp_end) begin
-            state <= QUANT_COMP_END;
-          end
-        end
-
-        QUANT_COMP_END: begin
-          if (bands_start) begin
-            state    <= QUANT_SETUP;
-            comp_now <= comp_now + 1'b1;
-          end else if (!op_b.valid && !op_m.valid && !op_c.valid) begin
-            state <= QUANT_DRAIN;
-          end
-        end
-
-        QUANT_DRAIN: begin
-          if (writer_idle) begin
-            state <= QUANT_DONE;
-          end
-        end
-
-        QUANT_DONE: begin
-          if (done.ready) begin
-            state <= QUANT_IDLE;
-          end
-        end
-
-        default: state <= QUANT_IDLE;
-      endcase
       if (advance && op_c.valid && c_overflow) begin
-        overflow_seen <= 1'b1;
+        tile_overflow[op_c.tile] <= 1'b1;
+      end
+      if (write_error) begin
+        tile_write_error[write_error_tile] <= 1'b1;
+      end
+      if (tile_done) begin
+        done_pending[tile_done_tile] <= 1'b1;
+      end
+      if (done.valid && done.ready) begin
+        done_pending[done_head] <= 1'b0;
+        tile_busy[done_head]    <= 1'b0;
+        done_head               <= !done_head;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Band table
+  // Band setup into two table banks
   // ---------------------------------------------------------------------------
 
-  hd_qband_t [QBANDS-1:0]                table_q;
-  hd_qrect_t [QBANDS-1:0][ROI_RECTS-1:0] rect_q;
-  hd_box_t                               tile_box_q;
+  // Components are set up in turn into banks used alternately. A bank is
+  // held from its setup until the last beat of its component leaves stage B,
+  // so the next component is set up while the current one streams.
+  assign bands_start = setup_pending && !setup_running && (banks_held != 2'd2);
+  assign setup_end = setup_running && !bands_busy;
+  assign bank_release = advance && op_b.valid && op_b.comp_end;
+  assign stream_open = bank_ready[stream_bank];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      setup_pending <= 1'b0;
+      setup_running <= 1'b0;
+      setup_comp    <= '0;
+      setup_bank    <= 1'b0;
+      banks_held    <= '0;
+      bank_ready    <= '0;
+      stream_bank   <= 1'b0;
+    end else begin
+      if (job_fire) begin
+        setup_pending <= 1'b1;
+        setup_comp    <= '0;
+      end
+      if (bands_start) begin
+        setup_running <= 1'b1;
+      end
+      if (setup_end) begin
+        setup_running          <= 1'b0;
+        setup_bank             <= !setup_bank;
+        setup_comp             <= setup_comp + 1'b1;
+        bank_ready[setup_bank] <= 1'b1;
+        bank_last[setup_bank]  <= (setup_comp == COMP_W'(job_q.ncomp - 3'd1));
+        bank_tile[setup_bank]  <= job_tile;
+        if (setup_comp == COMP_W'(job_q.ncomp - 3'd1)) begin
+          setup_pending <= 1'b0;
+        end
+      end
+      banks_held <= banks_held + 2'(bands_start) - 2'(bank_release);
+      if (a_take && beat.comp_end) begin
+        bank_ready[stream_bank] <= 1'b0;
+        stream_bank             <= !stream_bank;
+      end
+    end
+  end
+
+  hd_qband_t [1:0][QBANDS-1:0]                table_q;
+  hd_qrect_t [1:0][QBANDS-1:0][ROI_RECTS-1:0] rect_q;
+  logic      [1:0][QBANDS-1:0][    BLOCK_W:0] row_base;
+  hd_box_t                                    tile_box_q;
 
   assign tile_box_q = '{x0: job_q.tx0, y0: job_q.ty0, x1: job_q.tx1, y1: job_q.ty1};
-  logic [QBANDS-1:0][BLOCK_W:0] row_base;
 
   hd_quant_bands u_bands (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
       .start      (bands_start),
-      .comp       (comp_now),
+      .comp       (setup_comp),
       .rct        (job_q.mct),
-      .cfg        (job_q.comp[comp_now]),
+      .cfg        (job_q.comp[setup_comp]),
       .tile       (tile_box_q),
-      .first_in   ((state == QUANT_IDLE) ? '0 : first_next),
+      .first_in   ((setup_comp == '0) ? '0 : first_out),
       .roi_enable (job_q.roi_enable),
       .roi_rect   (job_q.roi_rect),
       .busy       (bands_busy),
@@ -308,17 +285,19 @@ module hd_quant
     return QBAND_W'(3 * (32'(res) - 1) + 32'(band));
   endfunction
 
-  assign a_index = band_index(beat.res, beat.band);
-  assign a_geom = table_q[a_index];
-  assign a_next_x = (TILE_W + 1)'(a_geom.x_phase) + (TILE_W + 1)'(beat.col) + 1'b1;
-  assign a_x_mask = ((TILE_W + 1)'(1) << a_geom.xcb) - 1'b1;
+  assign a_index    = band_index(beat.res, beat.band);
+  assign a_geom     = table_q[stream_bank][a_index];
+  assign a_next_x   = (TILE_W + 1)'(a_geom.x_phase) + (TILE_W + 1)'(beat.col) + 1'b1;
+  assign a_x_mask   = ((TILE_W + 1)'(1) << a_geom.xcb) - 1'b1;
   assign a_crossing = beat.pair && ((a_next_x & a_x_mask) == '0);
-  assign a_take     = (state == QUANT_STREAM) && beat_valid && advance
-                    && (!a_crossing || split_pending);
+  assign a_take     = stream_open && beat_valid && advance && (!a_crossing || split_pending);
 
   always_comb begin
     a_op          = '0;
-    a_op.valid    = (state == QUANT_STREAM) && beat_valid;
+    a_op.valid    = stream_open && beat_valid;
+    a_op.bank     = stream_bank;
+    a_op.tile     = bank_tile[stream_bank];
+    a_op.last     = bank_last[stream_bank];
     a_op.index    = a_index;
     a_op.comp     = beat.comp;
     a_op.res      = beat.res;
@@ -352,12 +331,15 @@ module hd_quant
       if (a_op.valid && a_crossing) begin
         split_pending <= !split_pending;
       end
-      op_b.valid <= a_op.valid && state == QUANT_STREAM;
+      op_b.valid <= a_op.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      op_b.bank     <= a_op.bank;
+      op_b.tile     <= a_op.tile;
+      op_b.last     <= a_op.last;
       op_b.index    <= a_op.index;
       op_b.comp     <= a_op.comp;
       op_b.res      <= a_op.res;
@@ -411,6 +393,8 @@ module hd_quant
   logic [      11:0] b_row_words;
   logic [ BLOCK_W:0] m_block;
   logic [      11:0] m_row_words;
+  logic [ADDR_W-1:0] m_coef_base;
+  logic [       4:0] m_coef_shift;
   // The word offset inside the first beat comes from m_row_words instead.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ADDR_W-1:0] b_row_addr;
@@ -435,9 +419,11 @@ module hd_quant
                    || (b_last_col == op_b.geom.width - 1'b1);
   assign b_row_block_end = (((b_y + 1'b1) & b_y_mask) == '0)
                          || (op_b.row == op_b.geom.height - 1'b1);
-  assign b_block = row_base[op_b.index] + (BLOCK_W + 1)'(b_block_col);
+  assign b_block = row_base[op_b.bank][op_b.index] + (BLOCK_W + 1)'(b_block_col);
   assign b_row_words = 12'(b_in_y) << op_b.geom.xcb;
-  assign b_row_addr = coef_base + (ADDR_W'(m_block) << coef_shift) + (ADDR_W'(m_row_words) << 2);
+  assign m_coef_base = tile_rec[op_m.tile].coef_base;
+  assign m_coef_shift = tile_rec[op_m.tile].coef_shift;
+  assign b_row_addr = m_coef_base + (ADDR_W'(m_block) << m_coef_shift) + (ADDR_W'(m_row_words) << 2);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -451,12 +437,13 @@ module hd_quant
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      op_m.tile             <= op_b.tile;
       op_m.index            <= op_b.index;
       op_m.two              <= op_b.two;
       op_m.sign[0]          <= op_b.data[0][DWT_W-1];
       op_m.sign[1]          <= op_b.data[1][DWT_W-1];
-      op_m.roi[0]           <= in_roi(rect_q[op_b.index], op_b.col, op_b.row);
-      op_m.roi[1]           <= in_roi(rect_q[op_b.index], b_last_col, op_b.row);
+      op_m.roi[0]           <= in_roi(rect_q[op_b.bank][op_b.index], op_b.col, op_b.row);
+      op_m.roi[1]           <= in_roi(rect_q[op_b.bank][op_b.index], b_last_col, op_b.row);
       op_m.mb               <= op_b.geom.mb;
       op_m.shift            <= op_b.geom.shift;
       op_m.seg_start        <= (b_first_x == '0);
@@ -467,11 +454,14 @@ module hd_quant
       m_block               <= b_block;
       m_row_words           <= b_row_words;
       op_m.report.valid     <= b_seg_end && op_b.row_end && b_row_block_end;
+      op_m.report.tile      <= op_b.tile;
+      op_m.report.slot      <= tile_rec[op_b.tile].tok.slot;
+      op_m.report.seq       <= tile_rec[op_b.tile].tok.seq;
       op_m.report.comp      <= op_b.comp;
       op_m.report.res       <= op_b.res;
       op_m.report.band      <= op_b.band;
       op_m.report.block_row <= 10'(b_block_row);
-      op_m.report.tile_end  <= op_b.comp_end && (op_b.comp == COMP_W'(job_q.ncomp - 3'd1));
+      op_m.report.tile_end  <= op_b.comp_end && op_b.last;
       m_magnitude[0]        <= magnitude_of(op_b.data[0]);
       m_magnitude[1]        <= magnitude_of(op_b.data[1]);
       m_recip               <= op_b.geom.recip;
@@ -488,6 +478,7 @@ module hd_quant
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      op_c.tile         <= op_m.tile;
       op_c.index        <= op_m.index;
       op_c.two          <= op_m.two;
       op_c.sign         <= op_m.sign;
@@ -510,12 +501,15 @@ module hd_quant
 
   // table, and the running block index of each band
   always_ff @(posedge clk) begin
-    if (entry_valid) begin
-      table_q[entry_index]  <= entry;
-      rect_q[entry_index]   <= entry_rects;
-      row_base[entry_index] <= entry.first;
-    end else if (advance && op_b.valid && op_b.row_end && b_row_block_end) begin
-      row_base[op_b.index] <= row_base[op_b.index] + (BLOCK_W + 1)'(op_b.geom.across);
+    for (int bank = 0; bank < 2; bank++) begin
+      if (entry_valid && setup_bank == 1'(bank)) begin
+        table_q[bank][entry_index]  <= entry;
+        rect_q[bank][entry_index]   <= entry_rects;
+        row_base[bank][entry_index] <= entry.first;
+      end else if (advance && op_b.valid && op_b.bank == 1'(bank) && op_b.row_end
+                   && b_row_block_end) begin
+        row_base[bank][op_b.index] <= row_base[bank][op_b.index] + (BLOCK_W + 1)'(op_b.geom.across);
+      end
     end
   end
 
@@ -646,35 +640,35 @@ module hd_quant
   hd_quant_writer #(
       .SEG_BUFFERS(SEG_BUFFERS)
   ) u_writer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .bank_we       (bank_we),
-      .bank_addr     (bank_addr),
-      .bank_data     (bank_data),
-      .seg_valid     (seg_valid),
-      .seg_ready     (seg_ready),
-      .seg           (seg),
-      .release_valid (release_valid),
-      .release_buffer(release_buffer),
-      .slot          (tok_q.slot),
-      .seq           (tok_q.seq),
-      .axi           (axi),
-      .rowrdy        (rowrdy),
-      .idle          (writer_idle),
-      .write_error   (write_error)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .bank_we         (bank_we),
+      .bank_addr       (bank_addr),
+      .bank_data       (bank_data),
+      .seg_valid       (seg_valid),
+      .seg_ready       (seg_ready),
+      .seg             (seg),
+      .release_valid   (release_valid),
+      .release_buffer  (release_buffer),
+      .axi             (axi),
+      .rowrdy          (rowrdy),
+      .tile_done       (tile_done),
+      .tile_done_tile  (tile_done_tile),
+      .write_error     (write_error),
+      .write_error_tile(write_error_tile)
   );
 
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
 
-  assign done.valid = (state == QUANT_DONE);
-  assign done.tok = tok_q;
+  assign done.valid = live && done_pending[done_head];
+  assign done.tok = tile_rec[done_head].tok;
   assign done.result.flags = '0;
   assign done.result.bytes = '0;
-  assign done.result.code  = write_error_seen ? RES_AXI_A_WRITE
-                           : overflow_seen    ? RES_COEF_OVF
+  assign done.result.code  = tile_write_error[done_head] ? RES_AXI_A_WRITE
+                           : tile_overflow[done_head]    ? RES_COEF_OVF
                            : RES_OK;
 
 endmodule

@@ -16,7 +16,7 @@ package hd_quant_pkg;
   localparam int unsigned QBAND_W = $clog2(QBANDS);
   localparam int unsigned SEG_BEATS = 16;
   localparam int unsigned BEAT_ADDR_W = ADDR_W - 4;
-  localparam int unsigned WRITES_MAX = 8;
+  localparam int unsigned WRITES_MAX = 16;
   localparam int unsigned RECIP_W = 22;
   localparam int unsigned PRODUCT_W = DWT_W + RECIP_W;
 
@@ -54,6 +54,9 @@ package hd_quant_pkg;
 
   typedef struct packed {
     logic              valid;
+    logic              tile;
+    logic [SLOT_W-1:0] slot;
+    logic [3:0]        seq;
     logic [COMP_W-1:0] comp;
     logic [RES_W-1:0]  res;
     hd_band_e          band;
@@ -73,6 +76,67 @@ package hd_quant_pkg;
     logic [3:0]             last_words;
     hd_qreport_t            report;
   } hd_qseg_t;
+
+  // ---------------------------------------------------------------------------
+  // Quantizer pipeline
+  // ---------------------------------------------------------------------------
+
+  // a coefficient beat as it arrives
+  typedef struct packed {
+    logic [1:0][DWT_W-1:0] data;
+    logic                  pair;
+    logic [COMP_W-1:0]     comp;
+    logic [RES_W-1:0]      res;
+    hd_band_e              band;
+    logic [TILE_W-1:0]     row;
+    logic [TILE_W-1:0]     col;
+    logic                  row_end;
+    logic                  comp_end;
+  } coef_beat_t;
+
+  // one or two words of one band row that fall in one row segment
+  typedef struct packed {
+    logic                  valid;
+    logic                  bank;
+    logic                  tile;
+    logic                  last;
+    logic [QBAND_W-1:0]    index;
+    logic [COMP_W-1:0]     comp;
+    logic [RES_W-1:0]      res;
+    hd_band_e              band;
+    logic [TILE_W-1:0]     row;
+    logic [TILE_W-1:0]     col;
+    logic                  two;
+    logic [1:0][DWT_W-1:0] data;
+    logic                  row_end;
+    logic                  comp_end;
+    hd_qband_t             geom;
+  } quant_op_t;
+
+  // the same words, located and on their way to quantization
+  typedef struct packed {
+    logic               valid;
+    logic               tile;
+    logic [QBAND_W-1:0] index;
+    logic               two;
+    logic [1:0]         sign;
+    logic [1:0]         roi;
+    logic [PLANE_W-1:0] mb;
+    logic [5:0]         shift;
+    logic               seg_start;
+    logic               seg_end;
+    logic [5:0]         first_x;
+    logic [5:0]         last_x;
+    logic [1:0]         row_offset;
+    hd_qreport_t        report;
+  } place_op_t;
+
+  // what the stream needs of a tile after its bands are set up
+  typedef struct packed {
+    hd_token_t         tok;
+    logic [ADDR_W-1:0] coef_base;
+    logic [4:0]        coef_shift;
+  } tile_rec_t;
 
   // ---------------------------------------------------------------------------
   // Subband bounds

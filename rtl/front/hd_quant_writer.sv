@@ -29,14 +29,14 @@ module hd_quant_writer
     output logic       release_valid,
     output logic [4:0] release_buffer,
 
-    input logic [SLOT_W-1:0] slot,
-    input logic [       3:0] seq,
-
     hd_axi_wr_if.client axi,
     hd_rowrdy_if.src    rowrdy,
 
-    output logic idle,
-    output logic write_error
+    // the last report of a tile has been taken
+    output logic tile_done,
+    output logic tile_done_tile,
+    output logic write_error,
+    output logic write_error_tile
 );
 
   localparam int unsigned OUT_DEPTH = 4;
@@ -141,7 +141,7 @@ module hd_quant_writer
   logic        [            4:0] piece_beats;
   logic        [BEAT_ADDR_W-1:0] piece_addr;
   logic        [    COUNT_W-1:0] outstanding;
-  logic        [            3:0] report_count;
+  logic        [    COUNT_W-1:0] report_count;
   logic                          wjob_ready;
   logic                          btag_ready;
   logic                          aw_fire;
@@ -299,9 +299,10 @@ module hd_quant_writer
   hd_qreport_t report;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign axi.bready  = live;
-  assign b_fire      = axi.bvalid && axi.bready;
-  assign write_error = b_fire && axi.bresp[1] && !flush;
+  assign axi.bready       = live;
+  assign b_fire           = axi.bvalid && axi.bready;
+  assign write_error      = b_fire && axi.bresp[1] && !flush;
+  assign write_error_tile = btag.tile;
 
   hd_fifo #(
       .WIDTH($bits(hd_qreport_t)),
@@ -337,15 +338,17 @@ module hd_quant_writer
       .count    (report_count)
   );
 
-  assign rowrdy.slot = slot;
-  assign rowrdy.seq = seq;
-  assign rowrdy.comp = report.comp;
-  assign rowrdy.res = report.res;
-  assign rowrdy.band = report.band;
+  assign rowrdy.slot      = report.slot;
+  assign rowrdy.seq       = report.seq;
+  assign rowrdy.comp      = report.comp;
+  assign rowrdy.res       = report.res;
+  assign rowrdy.band      = report.band;
   assign rowrdy.block_row = report.block_row;
-  assign rowrdy.tile_end = report.tile_end;
+  assign rowrdy.tile_end  = report.tile_end;
 
-  assign idle = !head_valid && !second_piece && !wjob_valid && !read_pending && !axi.wvalid
-              && (outstanding == '0) && !rowrdy.valid;
+  // Reports leave in completion order and a tile's last report follows the
+  // response of its last burst, so no write of the tile is outstanding then.
+  assign tile_done        = rowrdy.valid && rowrdy.ready && report.tile_end;
+  assign tile_done_tile   = report.tile;
 
 endmodule

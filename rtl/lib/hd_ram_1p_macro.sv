@@ -21,57 +21,9 @@ module hd_ram_1p_macro #(
   // Macro choice
   // ---------------------------------------------------------------------------
 
-  // Bit-masked one-port macros of the PDK, areas in square microns.
-  // The 8192x32 macro has no bit mask and is left out.
-  localparam int unsigned CELLS = 17;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } cell_shape_t;
-
-  function automatic cell_shape_t cell_shape(input int unsigned index);
-    case (index)
-      0: return '{depth: 64, width: 64, area: 50489};
-      1: return '{depth: 256, width: 8, area: 17547};
-      2: return '{depth: 256, width: 16, area: 28127};
-      3: return '{depth: 256, width: 32, area: 49488};
-      4: return '{depth: 256, width: 48, area: 70850};
-      5: return '{depth: 256, width: 64, area: 93181};
-      6: return '{depth: 512, width: 8, area: 26138};
-      7: return '{depth: 512, width: 16, area: 45309};
-      8: return '{depth: 512, width: 32, area: 79720};
-      9: return '{depth: 512, width: 64, area: 150102};
-      10: return '{depth: 1024, width: 8, area: 49419};
-      11: return '{depth: 1024, width: 16, area: 79674};
-      12: return '{depth: 1024, width: 32, area: 140183};
-      13: return '{depth: 1024, width: 64, area: 263946};
-      14: return '{depth: 2048, width: 64, area: 491634};
-      15: return '{depth: 4096, width: 8, area: 146413};
-      default: return '{depth: 4096, width: 16, area: 257609};
-    endcase
-  endfunction
-
-  function automatic int unsigned cheapest_cell();
-    int unsigned best = 0;
-    longint      best_area = -1;
-    for (int unsigned i = 0; i < CELLS; i++) begin
-      cell_shape_t shape = cell_shape(i);
-      int unsigned cols = (WIDTH + shape.width - 1) / shape.width;
-      int unsigned rows = (DEPTH + shape.depth - 1) / shape.depth;
-      longint      area = longint'(cols * rows) * longint'(shape.area);
-      if (best_area < 0 || area < best_area) begin
-        best      = i;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned CELL = cheapest_cell();
-  localparam int unsigned CELL_DEPTH = cell_shape(CELL).depth;
-  localparam int unsigned CELL_WIDTH = cell_shape(CELL).width;
+  localparam int unsigned CELL = hd_ram_macro_pkg::cheapest(1'b0, WIDTH, DEPTH);
+  localparam int unsigned CELL_DEPTH = hd_ram_macro_pkg::shape(1'b0, CELL).depth;
+  localparam int unsigned CELL_WIDTH = hd_ram_macro_pkg::shape(1'b0, CELL).width;
   localparam int unsigned CELL_ADDR_W = $clog2(CELL_DEPTH);
   localparam int unsigned COLS = (WIDTH + CELL_WIDTH - 1) / CELL_WIDTH;
   localparam int unsigned ROWS = (DEPTH + CELL_DEPTH - 1) / CELL_DEPTH;

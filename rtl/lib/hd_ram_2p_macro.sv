@@ -22,48 +22,9 @@ module hd_ram_2p_macro #(
   // Macro choice
   // ---------------------------------------------------------------------------
 
-  // Bit-masked two-port macros of the PDK, areas in square microns.
-  // The 64-word macros have no bit mask and are left out.
-  localparam int unsigned CELLS = 8;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned area;
-  } cell_shape_t;
-
-  function automatic cell_shape_t cell_shape(input int unsigned index);
-    case (index)
-      0: return '{depth: 256, width: 8, area: 38147};
-      1: return '{depth: 256, width: 16, area: 57521};
-      2: return '{depth: 256, width: 32, area: 96267};
-      3: return '{depth: 512, width: 8, area: 57397};
-      4: return '{depth: 512, width: 16, area: 88482};
-      5: return '{depth: 512, width: 32, area: 150650};
-      6: return '{depth: 1024, width: 16, area: 155154};
-      default: return '{depth: 1024, width: 32, area: 264167};
-    endcase
-  endfunction
-
-  function automatic int unsigned cheapest_cell();
-    int unsigned best = 0;
-    longint      best_area = -1;
-    for (int unsigned i = 0; i < CELLS; i++) begin
-      cell_shape_t shape = cell_shape(i);
-      int unsigned cols = (WIDTH + shape.width - 1) / shape.width;
-      int unsigned rows = (DEPTH + shape.depth - 1) / shape.depth;
-      longint      area = longint'(cols * rows) * longint'(shape.area);
-      if (best_area < 0 || area < best_area) begin
-        best      = i;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned CELL = cheapest_cell();
-  localparam int unsigned CELL_DEPTH = cell_shape(CELL).depth;
-  localparam int unsigned CELL_WIDTH = cell_shape(CELL).width;
+  localparam int unsigned CELL = hd_ram_macro_pkg::cheapest(1'b1, WIDTH, DEPTH);
+  localparam int unsigned CELL_DEPTH = hd_ram_macro_pkg::shape(1'b1, CELL).depth;
+  localparam int unsigned CELL_WIDTH = hd_ram_macro_pkg::shape(1'b1, CELL).width;
   localparam int unsigned CELL_ADDR_W = $clog2(CELL_DEPTH);
   localparam int unsigned COLS = (WIDTH + CELL_WIDTH - 1) / CELL_WIDTH;
   localparam int unsigned ROWS = (DEPTH + CELL_DEPTH - 1) / CELL_DEPTH;

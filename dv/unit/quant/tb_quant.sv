@@ -28,6 +28,7 @@ module tb_quant;
   int          levels_max = 3;
   int          fixed_cb = 0;
   int          min_rate = 0;
+  int          min_side = 1;
   int          bresp_latency_max = 60;
   longint      cycle = 0;
 
@@ -235,8 +236,8 @@ module tb_quant;
 
   function automatic tile_t make_tile(int index);
     tile_t t;
-    int    side_x = 1 + $urandom_range(0, max_side - 1);
-    int    side_y = 1 + $urandom_range(0, max_side - 1);
+    int    side_x = 1 + $urandom_range(min_side - 1, max_side - 1);
+    int    side_y = 1 + $urandom_range(min_side - 1, max_side - 1);
     int    xcb_max = 0;
     int    ycb_max = 0;
     t.job       = '0;
@@ -560,7 +561,8 @@ module tb_quant;
         if ((aw.addr >> 12) != ((aw.addr + aw.beats * 16 - 1) >> 12)) fail("burst crosses 4 KB");
         aw_queue.push_back(aw);
         outstanding++;
-        if (outstanding > 8) fail("more than 8 write bursts outstanding");
+        if (outstanding > hd_quant_pkg::WRITES_MAX)
+          fail("more write bursts outstanding than the limit");
       end
       // data
       if (axi.wvalid && axi.wready) begin
@@ -642,15 +644,22 @@ module tb_quant;
 
   int beats_taken = 0;
   int beats_refused = 0;
+  int setup_waits = 0;
+  int max_setup_waits = -1;
+  bit table_seen = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && coef.valid && coef.ready) beats_taken++;
-    if (rst_n && coef.valid && !coef.ready && dut.state == 3'd2) beats_refused++;
+    if (rst_n && coef.valid && !coef.ready && dut.stream_open) beats_refused++;
+    // clocks a beat waited for its band table, after the first table
+    if (rst_n && !flush && dut.stream_open) table_seen <= 1'b1;
+    if (rst_n && !flush && coef.valid && !dut.stream_open && table_seen) setup_waits++;
   end
 
   int reports = 0;
   int tiles_done = 0;
-  int tile_rows_start = 0;
+  int tiles_reported = 0;
+  int report_rows_start = 0;
   int tile_rows[$];
 
   assign rowrdy.ready = 1'b1;
@@ -659,7 +668,7 @@ module tb_quant;
     if (rst_n && flush && rowrdy.valid) fail("readiness reported during a flush");
     if (rst_n && !flush && rowrdy.valid) begin
       automatic int    id;
-      automatic tile_t t = tile_queue[tiles_done];
+      automatic tile_t t = tile_queue[tiles_reported];
       if (expected_rows.size() == 0) begin
         $display("report c%0d r%0d b%0d row %0d", rowrdy.comp, rowrdy.res, rowrdy.band,
                  rowrdy.block_row);
@@ -677,8 +686,12 @@ module tb_quant;
       end
       if (rowrdy.slot != t.tok.slot || rowrdy.seq != t.tok.seq) fail("report token");
       reports++;
-      if (rowrdy.tile_end != (reports == tile_rows_start + tile_rows[tiles_done])) begin
+      if (rowrdy.tile_end != (reports == report_rows_start + tile_rows[tiles_reported])) begin
         fail("tile_end misplaced");
+      end
+      if (rowrdy.tile_end) begin
+        report_rows_start += tile_rows[tiles_reported];
+        tiles_reported++;
       end
     end
   end
@@ -693,9 +706,9 @@ module tb_quant;
         automatic hd_result_e want = t.overflow ? RES_COEF_OVF : RES_OK;
         if (done.tok != t.tok) fail("done token");
         if (done.result.code != want) fail($sformatf("done result %0d", done.result.code));
-        if (reports != tile_rows_start + tile_rows[tiles_done]) fail("done before every report");
-        if (outstanding != 0) fail("done with writes outstanding");
-        tile_rows_start += tile_rows[tiles_done];
+        if (tiles_reported <= tiles_done) fail("done before every report");
+        // Every write of the tile has its response once its last report is
+        // out, while writes of the next tile may be outstanding.
         tiles_done++;
       end
     end
@@ -728,10 +741,12 @@ module tb_quant;
     row_key_res.delete();
     row_key_band.delete();
     row_key_row.delete();
-    rows_total      = 0;
-    reports         = 0;
-    tiles_done      = 0;
-    tile_rows_start = 0;
+    rows_total        = 0;
+    reports           = 0;
+    tiles_done        = 0;
+    tiles_reported    = 0;
+    report_rows_start = 0;
+    table_seen        = 1'b0;
     clear_slave();
   endfunction
 
@@ -754,6 +769,8 @@ module tb_quant;
     void'($value$plusargs("levels=%d", levels_max));
     void'($value$plusargs("cb=%d", fixed_cb));
     void'($value$plusargs("rate=%d", min_rate));
+    void'($value$plusargs("setup_waits=%d", max_setup_waits));
+    void'($value$plusargs("min_side=%d", min_side));
     void'($value$plusargs("blat=%d", bresp_latency_max));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("flush_at=%d", flush_at));
@@ -807,8 +824,8 @@ module tb_quant;
       begin
         repeat (2000000) @(posedge clk);
         $display(
-            "tiles_done %0d reports %0d state %0d coef.valid %0d ready %0d aw %0d w %0d out %0d",
-            tiles_done, reports, dut.state, coef.valid, coef.ready, aw_queue.size(),
+            "tiles_done %0d reports %0d stream %0d coef.valid %0d ready %0d aw %0d w %0d out %0d",
+            tiles_done, reports, dut.stream_open, coef.valid, coef.ready, aw_queue.size(),
             b_queue.size(), outstanding);
         fail("watchdog");
       end
@@ -830,6 +847,10 @@ module tb_quant;
     $display("tiles %0d, block rows %0d, words %0d, cycles %0d", tiles, reports, word_row.num(),
              cycle);
     $display("beats taken %0d, refused while streaming %0d", beats_taken, beats_refused);
+    $display("clocks a beat waited for a band table after the first %0d", setup_waits);
+    if (max_setup_waits >= 0 && setup_waits > max_setup_waits) begin
+      fail("band setup held the coefficient stream");
+    end
     if (min_rate > 0 && beats_taken * 100 < min_rate * (beats_taken + beats_refused)) begin
       fail("coefficient stream accepted below the expected rate");
     end
