@@ -76,6 +76,12 @@ running. The band setup walks the 64 bands of the tile (four components of
 its first block, its Mb and its log weight W_b. The weights come from the
 tables of ``hd_dist_tables_pkg``, as the encoder specification defines them.
 
+The walk takes about 900 clocks but never holds dispatch back for the
+whole of it. A band's block rows can be expanded as soon as the band's entry
+is in the table, one clock after its write, so the first bands of a tile are
+dispatched while the walk writes the later ones. The job is normally taken
+together with the front stage's, long before the first report of the tile.
+
 Every report adds one to a counter of ready block rows for its slot and
 band. Because the rows of one band become ready in order, the counter and a
 count of rows already expanded are enough to know which block row comes
@@ -125,8 +131,14 @@ room.
 5. Fetch and Start
 ==================
 
-When a lane is idle and the head of its queue has not been fetched, the
-block is read from the coefficient area into the lane's block buffer. Beat j
+The entries of a lane queue are started in order. Entries already started
+wait for their completion, and the first entry not yet started is the
+lane's next block. When the lane reports ``idle`` and its next block has not
+been fetched, the block is read from the coefficient area into the lane's
+block buffer. A lane raises ``idle`` when its passes have finished reading
+the block buffer, so the next block is fetched while the MQ coder, the hull
+and the writer of the lane still finish the previous one, and a lane may
+hold two started blocks. Beat j
 of the block area goes to ``fill_addr`` j. A block as wide as its row stride,
 or with rows narrower than one beat, is read as one run of
 ``ceil(height * 2^xcb' / 4)`` beats. A narrower block is read row by row,
@@ -137,9 +149,11 @@ bursts. The data goes straight to the lane buffer, which is always free, so
 ``ARVALID`` never waits for room and ``RREADY`` is always high.
 
 After the last beat of the block the lane is offered ``start_valid`` with the
-descriptor. The lane signals completion with ``done_valid``, which is always
-accepted. The block then moves to the reorder buffer, and the next block of
-the lane's queue is fetched once the lane is idle again.
+descriptor, which the lane takes when it can start. ``blk`` changes only when
+the next fetch begins, so the lane must capture the descriptor at the start
+handshake. The lane signals completion with ``done_valid``, in start order,
+which is always accepted. The oldest started block then leaves the queue for
+the reorder buffer.
 
 6. Retire and Tile Completion
 =============================
@@ -188,6 +202,8 @@ clocked property of one expression and again as a sequence for simulation.
      - Only the completed head block retires
    * - ``a_least_loaded``
      - The chosen lane has the fewest samples, lowest index on a tie
+   * - ``a_started``
+     - The started entries of a lane queue never outnumber its entries
    * - ``a_fill_idle``
      - A lane buffer is written only while the lane is idle
 
@@ -236,9 +252,34 @@ cbsched`` and pass. The results are listed below.
    * - ``cbsched_flush_s12``, ``cbsched_flush_s18``
      - Flush in mid-traffic
      - pass
+   * - ``cbsched_big_s7``
+     - Blocks up to 64 x 64 in tiles up to 200 x 200
+     - pass
+   * - ``cbsched_release_s8``
+     - Stub lanes raise ``idle`` when their passes end and complete later,
+       at least one beat is filled while its lane finishes a block
+     - pass
+   * - ``cbsched_pipelined_s9``
+     - As above, and a lane starts its next block before the previous one
+       completes, at least one lane holds two started blocks
+     - pass
+   * - ``cbsched_pipelined_flush_s19``
+     - Flush in mid-traffic with pipelined stub lanes
+     - pass
+   * - ``cbsched_walk_s10``
+     - Reports every few clocks, at least one block row is expanded while
+       its own tile's band walk still runs
+     - pass
 
-The suite builds the testbench with six lanes. The same tests were also run
-by hand with four and with sixteen lanes (``-GCODERS=4`` and
-``-GCODERS=16``) and pass. With sixteen lanes the two-entry queues alone can
-hold all 32 blocks, and the reorder buffer fills in every test. The unit was
-not run at the top level, and neither a proof nor a synthesis run was made.
+The proofs of ``make formal-cbsched`` (k-induction, a bounded check of 22
+clocks and the cover task) were run with these changes and pass. Their lane
+model starts one block at a time, so a lane with two started blocks is
+covered by ``cbsched_pipelined_s9`` only. This version of the unit has not
+been run at the top level.
+
+The suite builds the testbench with six lanes. Before the lane overlap and
+the dispatch during the band walk were added, the tests were also run with
+four and with sixteen lanes (``-GCODERS=4`` and ``-GCODERS=16``) and passed.
+They were not run again with those lane counts since. With sixteen lanes the
+two-entry queues alone can hold all 32 blocks, and the reorder buffer fills
+in every test.

@@ -23,6 +23,7 @@ bind hd_cbsched hd_cbsched_chk #(
     .lane_load       (lane_load),
     .lane_count      (lane_count),
     .lane_rob        (lane_rob),
+    .lane_started    (lane_started),
     .lane_pop        (lane_pop),
     .lane_idle       (lane_idle),
     .fill_valid      (fill_valid),

@@ -29,6 +29,7 @@ module hd_cbsched_chk
     input logic      [NUM_CODERS-1:0][LOAD_W-1:0]            lane_load,
     input logic      [NUM_CODERS-1:0][       1:0]            lane_count,
     input logic      [NUM_CODERS-1:0][       1:0][ROB_W-1:0] lane_rob,
+    input logic      [NUM_CODERS-1:0][       1:0]            lane_started,
     input logic      [NUM_CODERS-1:0]                        lane_pop,
     input logic      [NUM_CODERS-1:0]                        lane_idle,
     input logic      [NUM_CODERS-1:0]                        fill_valid,
@@ -143,6 +144,10 @@ module hd_cbsched_chk
     a_complete_once :
     assert property (@(posedge clk) disable iff (!rst_n || flush || !live)
       (!lane_pop[l] || (lane_count[l] != '0 && rob_owner[lane_rob[l][0]] == OWN_LANE)));
+
+    // started entries are a prefix of the lane queue
+    a_started :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) (lane_started[l] <= lane_count[l]));
 
     // the block buffer is written only while the lane is idle
     a_fill_idle :

@@ -32,11 +32,10 @@ module hd_cbsched
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
 
   typedef enum logic [1:0] {
-    HEAD_WAIT,
-    HEAD_FETCH,
-    HEAD_START,
-    HEAD_CODE
-  } head_state_e;
+    NEXT_WAIT,
+    NEXT_FETCH,
+    NEXT_START
+  } next_state_e;
 
   logic live;
   logic out_of_reset;
@@ -104,7 +103,10 @@ module hd_cbsched
   logic        [NUM_CODERS-1:0][       1:0][LOAD_W-1:0] lane_samples;
   logic        [NUM_CODERS-1:0]                         lane_push;
   logic        [NUM_CODERS-1:0]                         lane_pop;
-  head_state_e                                          head_state          [NUM_CODERS];
+  logic        [NUM_CODERS-1:0][       1:0]             lane_started;
+  logic        [NUM_CODERS-1:0]                         lane_has_next;
+  logic        [NUM_CODERS-1:0][ ROB_W-1:0]             lane_next_rob;
+  next_state_e                                          next_state          [NUM_CODERS];
 
   logic                                                 fetch_begin;
   logic        [LANE_IDX_W-1:0]                         fetch_lane;
@@ -150,6 +152,8 @@ module hd_cbsched
   hd_job_t                                              setup_job;
   logic                                                 entry_valid;
   logic        [   TBAND_W-1:0]                         entry_index;
+  logic        [     TBAND_W:0]                         setup_written;
+  logic                                                 band_open;
   hd_sband_t                                            entry;
 
   function automatic logic [4:0] stride_log2(input logic [23:0] stride);
@@ -274,6 +278,16 @@ module hd_cbsched
     end
   end
 
+  // Entries written so far. A band can be expanded once its entry is in the
+  // table, so dispatch never waits for the rest of the walk.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job_fire) begin
+      setup_written <= '0;
+    end else if (entry_valid) begin
+      setup_written <= setup_written + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Block-row readiness
   // ---------------------------------------------------------------------------
@@ -332,6 +346,10 @@ module hd_cbsched
     end
   end
 
+  assign band_open = setup_done[dispatch_slot]
+                   || (setup_active && setup_slot == dispatch_slot
+                       && (TBAND_W + 1)'(first_waiting) < setup_written);
+
   // ---------------------------------------------------------------------------
   // Expansion of a ready block row into blocks
   // ---------------------------------------------------------------------------
@@ -350,7 +368,7 @@ module hd_cbsched
       .rst_n        (rst_n),
       .flush        (flush),
       .dctx         (ctx[dispatch_slot]),
-      .tile_open    (dispatch_valid && setup_done[dispatch_slot] && !all_dispatched[dispatch_slot]),
+      .tile_open    (dispatch_valid && band_open && !all_dispatched[dispatch_slot]),
       .tile_reported(tile_end_seen[dispatch_slot]),
       .any_waiting  (any_waiting),
       .first_waiting(first_waiting),
@@ -510,22 +528,27 @@ module hd_cbsched
   // Lane queues
   // ---------------------------------------------------------------------------
 
+  // Entries below lane_started have been started and wait for completion. The
+  // next entry is fetched as soon as the lane's passes have left its block
+  // buffer (lane_idle), while the lane still finishes the blocks before it.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      lane_count <= '0;
-      lane_load  <= '0;
+      lane_count   <= '0;
+      lane_load    <= '0;
+      lane_started <= '0;
       for (int l = 0; l < NUM_CODERS; l++) begin
-        head_state[l] <= HEAD_WAIT;
+        next_state[l] <= NEXT_WAIT;
       end
     end else begin
       for (int l = 0; l < NUM_CODERS; l++) begin
         lane_load[l] <= lane_load[l] + (lane_push[l] ? pending_samples : '0)
                       - (lane_pop[l] ? lane_samples[l][0] : '0);
         lane_count[l] <= lane_count[l] + 2'(lane_push[l]) - 2'(lane_pop[l]);
+        lane_started[l] <= lane_started[l] + 2'(lane_start_valid[l] && lane_start_ready[l])
+                         - 2'(lane_pop[l]);
         if (lane_pop[l]) begin
           lane_rob[l][0]     <= lane_rob[l][1];
           lane_samples[l][0] <= lane_samples[l][1];
-          head_state[l]      <= HEAD_WAIT;
         end
         if (lane_push[l]) begin
           if (lane_count[l] - 2'(lane_pop[l]) == 2'd0) begin
@@ -537,13 +560,13 @@ module hd_cbsched
           end
         end
         if (fetch_begin && fetch_lane == LANE_IDX_W'(l)) begin
-          head_state[l] <= HEAD_FETCH;
+          next_state[l] <= NEXT_FETCH;
         end
         if (fill_done && fill_done_lane == LANE_IDX_W'(l)) begin
-          head_state[l] <= HEAD_START;
+          next_state[l] <= NEXT_START;
         end
         if (lane_start_valid[l] && lane_start_ready[l]) begin
-          head_state[l] <= HEAD_CODE;
+          next_state[l] <= NEXT_WAIT;
         end
       end
     end
@@ -552,8 +575,10 @@ module hd_cbsched
   for (genvar l = 0; l < NUM_CODERS; l++) begin : g_lane_state
     assign lane_push[l] = assign_fire && (chosen_lane == LANE_IDX_W'(l));
     assign lane_pop[l] = lane_done_valid[l] && live && (lane_count[l] != '0)
-                       && (head_state[l] == HEAD_CODE);
-    assign lane_start_valid[l] = (lane_count[l] != '0) && (head_state[l] == HEAD_START);
+                       && (lane_started[l] != '0);
+    assign lane_has_next[l] = (lane_count[l] > lane_started[l]);
+    assign lane_next_rob[l] = lane_rob[l][lane_started[l][0]];
+    assign lane_start_valid[l] = lane_has_next[l] && (next_state[l] == NEXT_START);
   end
 
   // ---------------------------------------------------------------------------
@@ -565,7 +590,7 @@ module hd_cbsched
     fetch_begin = 1'b0;
     fetch_lane  = '0;
     for (int l = NUM_CODERS - 1; l >= 0; l--) begin
-      if (lane_count[l] != '0 && head_state[l] == HEAD_WAIT && lane_idle[l]) begin
+      if (lane_has_next[l] && next_state[l] == NEXT_WAIT && lane_idle[l]) begin
         fetch_begin = 1'b1;
         fetch_lane  = LANE_IDX_W'(l);
       end
@@ -574,7 +599,7 @@ module hd_cbsched
   end
 
   assign blk_rd_en   = fetch_begin;
-  assign blk_rd_addr = lane_rob[fetch_lane][0];
+  assign blk_rd_addr = lane_next_rob[fetch_lane];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -448,42 +448,57 @@ module tb_cbsched #(
     if (dut.rob_count == 6'd32) rob_full_cycles++;
   end
 
-  for (genvar l = 0; l < CODERS; l++) begin : g_lane
-    logic    [AXI_DATA_W-1:0] buffer    [1024];
-    int                       busy_left;
-    logic                     holding;
-    hd_blk_t                  current;
+  // block rows taken while the band walk of their own tile still runs
+  int walk_rows = 0;
+  int expect_walk_rows = 0;
 
+  always @(posedge clk) begin
+    if (rst_n && !flush && dut.take_row && dut.setup_active && dut.setup_slot == dut.dispatch_slot)
+      walk_rows++;
+  end
+
+  // With early_release a stub lane frees its buffer (idle) when its passes
+  // end and completes the block later. With pipelined it also takes the next
+  // block then, and completes its blocks in start order.
+  int early_release = 0;
+  int pipelined = 0;
+  int early_fills = 0;
+  int two_started = 0;
+
+  for (genvar l = 0; l < CODERS; l++) begin : g_lane
+    hd_blk_t current;
+    hd_blk_t finishing;
+    hd_blk_t finish_queue[$];
+    int      in_flight;
+
+    // passes: start, hold the buffer, release it
     initial begin
       lanes[l].idle        = 1'b0;
       lanes[l].start_ready = 1'b0;
-      lanes[l].done_valid  = 1'b0;
-      lanes[l].done        = '0;
       lanes[l].busy        = 1'b0;
       lanes[l].mq_active   = 1'b0;
-      holding              = 1'b0;
+      in_flight            = 0;
       forever begin
         lanes[l].idle        = 1'b0;
         lanes[l].start_ready = 1'b0;
-        lanes[l].done_valid  = 1'b0;
-        lanes[l].busy        = 1'b0;
-        while (restart || !rst_n) @(negedge clk);
-        // idle, waiting for a start
-        lanes[l].idle        = 1'b1;
-        lanes[l].start_ready = 1'b1;
-        #1;
-        while (!lanes[l].start_valid && !restart) begin
+        while (restart || !rst_n) begin
+          finish_queue.delete();
+          in_flight = 0;
           @(negedge clk);
-          lanes[l].start_ready = ($urandom_range(0, 3) != 0);
+        end
+        while (!early_release && in_flight != 0 && !restart) @(negedge clk);
+        if (restart) continue;
+        lanes[l].idle = 1'b1;
+        forever begin
+          lanes[l].start_ready = (pipelined || in_flight == 0) && ($urandom_range(0, 3) != 0);
           #1;
-          if (!lanes[l].start_ready) begin
-            @(negedge clk);
-            lanes[l].start_ready = 1'b1;
-            #1;
-          end
+          if (restart || (lanes[l].start_valid && lanes[l].start_ready)) break;
+          @(negedge clk);
         end
         if (restart) continue;
         current = lanes[l].blk;
+        in_flight++;
+        if (in_flight > 1) two_started++;
         @(negedge clk);
         lanes[l].idle        = 1'b0;
         lanes[l].start_ready = 1'b0;
@@ -491,10 +506,26 @@ module tb_cbsched #(
         check_start(l, current);
         for (int n = $urandom_range(code_min, code_max); n > 0 && !restart; n--) @(negedge clk);
         if (restart) continue;
+        finish_queue.push_back(current);
+      end
+    end
+
+    // completions in start order
+    initial begin
+      lanes[l].done_valid = 1'b0;
+      lanes[l].done       = '0;
+      forever begin
+        lanes[l].done_valid = 1'b0;
+        while (restart || !rst_n || finish_queue.size() == 0) @(negedge clk);
+        finishing = finish_queue.pop_front();
+        if (early_release) begin
+          for (int n = $urandom_range(0, code_max); n > 0 && !restart; n--) @(negedge clk);
+        end
+        if (restart) continue;
         lanes[l].done_valid         = 1'b1;
-        lanes[l].done.slot          = current.slot;
-        lanes[l].done.seq           = current.seq;
-        lanes[l].done.index         = current.index;
+        lanes[l].done.slot          = finishing.slot;
+        lanes[l].done.seq           = finishing.seq;
+        lanes[l].done.index         = finishing.index;
         lanes[l].done.passes        = 8'($urandom_range(0, 100));
         lanes[l].done.length        = 24'($urandom_range(0, 5000));
         lanes[l].done.area_overflow = ($urandom_range(0, 40) == 0);
@@ -505,9 +536,10 @@ module tb_cbsched #(
         end
         if (restart) continue;
         @(negedge clk);
-        note_done(current, lanes[l].done.area_overflow);
+        note_done(finishing, lanes[l].done.area_overflow);
         lanes[l].done_valid = 1'b0;
-        lanes[l].busy       = 1'b0;
+        if (in_flight > 0) in_flight--;
+        if (in_flight == 0) lanes[l].busy = 1'b0;
       end
     end
 
@@ -517,6 +549,7 @@ module tb_cbsched #(
     always @(posedge clk) begin
       if (rst_n && !flush && lanes[l].fill_valid) begin
         if (!lanes[l].idle) fail("fill while the lane is busy");
+        if (in_flight != 0) early_fills++;
         lane_buffer[l][lanes[l].fill_addr] <= lanes[l].fill_data;
       end
     end
@@ -623,6 +656,9 @@ module tb_cbsched #(
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("flush_at=%d", flush_at));
     void'($value$plusargs("big_blocks=%d", big_blocks));
+    void'($value$plusargs("early_release=%d", early_release));
+    void'($value$plusargs("pipelined=%d", pipelined));
+    void'($value$plusargs("walk_rows=%d", expect_walk_rows));
     void'($urandom(seed));
     quiet_inputs();
     for (int i = 0; i < tiles; i++) tile_list.push_back(make_tile(i));
@@ -682,8 +718,15 @@ module tb_cbsched #(
       end
     join_any
     if (expect_overlap && overlap == 0) fail("no block of a later tile started early");
+    if (early_release && early_fills == 0)
+      fail("no block was fetched while its lane finished another");
+    if (pipelined && two_started == 0) fail("no lane held two started blocks");
+    if (expect_walk_rows && walk_rows == 0) fail("no block row was taken during its band walk");
     $display("tiles %0d, blocks %0d, early starts %0d, reorder buffer full %0d, cycles %0d", tiles,
              blocks_started, overlap, rob_full_cycles, cycle);
+    $display("beats filled during coding %0d, starts with two blocks in a lane %0d", early_fills,
+             two_started);
+    $display("block rows taken during their band walk %0d", walk_rows);
     $display("TEST PASSED");
     $finish;
   end
