@@ -381,7 +381,23 @@ samples that starts at an odd column. The memories are listed below.
      - 1,024 (968 used)
      - 64 kbit
 
-Pair B's line state is used only by 9/7 components.
+Pair B's line state is used only by 9/7 components. The three memories of
+pair A serve 5/3 and 9/7 alike, so the 5/3 line state is already shared.
+Pair B's memories cannot take over any of pair A's state, because a 9/7 job
+streams every row of pair A straight into pair B in the same clock, and both
+pairs read and write their own line state for the same column pair in the
+same pipeline pass. The 448 kbit of the table is therefore the need of a
+1,024-wide 9/7 component with three words of state a step pair, not a
+duplication between the transforms.
+
+The state could be reduced only by holding fewer words a column. A schedule
+that keeps two words a pair (the last even sample with the predict of the
+pending odd sample folded in, and the last high value) would need four line
+memories for 9/7 instead of six, 320 kbit with the row buffers. It needs a new
+order of the vertical steps and was not made. A narrower word saves macro
+area only at 24 bits a sample or fewer, where the pair word fits a 1,024 x 32
+and a 1,024 x 16 two-port macro, and 24 bits cannot hold the 9/7 values of a
+16-bit component with their 8 fraction bits.
 
 3.7 Throughput
 --------------
@@ -467,5 +483,6 @@ ICT. The tests are listed below.
 The slave model checks every burst for alignment, length, 4 KB crossing,
 ``RREADY`` and the limit of eight outstanding. The checkers bound into both
 units check handshake stability, queue room, line state hazards and row
-buffer slot counts. The top-level path is not covered here, and no
-synthesis or timing run has been made of either unit.
+buffer slot counts. The top-level path is not covered here. Synthesis and
+timing results of both units are given in Hoddesdon-J2K Implementation,
+section 4.
