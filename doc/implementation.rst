@@ -13,10 +13,12 @@ wrapper whose array holds more than 4,096 bits is built from PDK macros
 instead. Smaller arrays stay in flops. Simulation never defines
 ``HD_MACROS``, so every test runs the behavioural arrays.
 
-``make synth`` elaborates the whole encoder once, synthesizes each unit to
-standard cells and times it at the slow corner (1.08 V, 125 C) against the
-64 MHz clock. ``make pnr`` takes one synthesized unit through the OpenROAD
-flow at the slow and fast corners.
+``make synth`` elaborates the whole encoder once, synthesizes each distinct
+unit to standard cells with its hierarchy kept, times each unit, and then
+assembles and times the default build of ``hd_top`` from the unit netlists,
+all at the slow corner (1.08 V, 125 C) against the 64 MHz clock. ``make pnr``
+takes one synthesized unit through the OpenROAD flow at the slow and fast
+corners.
 
 2. SRAM mapping
 ===============
@@ -29,6 +31,9 @@ the wrapper drives ``A_BM`` directly. The one-port 8192x32 macro and the
 two-port 64x22 and 64x32 macros have no bit mask and are not used. For each
 wrapper the macro shape with the smallest total area is chosen, counting
 every macro of the tiled array, and the array is tiled in width and depth.
+The shapes, their areas and the choice are kept once, in
+``hd_ram_macro_pkg``, which both tiling modules use. The case arms of each
+tiling module follow the shape index of that package.
 
 The macros that can be chosen are listed below.
 
@@ -146,33 +151,73 @@ The default build holds 463 macros, 384 of them in the sixteen lanes.
 3. Synthesis and timing
 =======================
 
-3.1 Flow
---------
+3.1 Unit flow
+-------------
 
 ``make synth`` runs ``syn/synth.sh``. The script elaborates ``hd_top`` from
-``rtl/hd_top.f`` and the two macro tiling modules with Yosys and
-``read_slang``, keeping the hierarchy, with the Liberty views of the macros
-loaded as black boxes. Each unit is then taken from that hierarchy,
-flattened and mapped. Adders are built as Kogge-Stone carry trees, flops are
-mapped with ``dfflibmap`` and the logic with ``abc`` at a 15,625 ps target,
-all against the slow standard-cell Liberty. A unit that holds a flop array
-of more than 4,096 bits fails, because the layout flow refuses it.
+``rtl/hd_top.f``, ``hd_ram_macro_pkg`` and the two macro tiling modules with
+Yosys and ``read_slang``, keeping the hierarchy, with the Liberty views of
+the macros loaded as black boxes. Each unit is then taken from that
+hierarchy and mapped with its sub-units kept as modules. Adders are built as
+Kogge-Stone carry trees, flops are mapped with ``dfflibmap`` and the logic
+with ``abc`` at a 15,625 ps target, all against the slow standard-cell
+Liberty. A unit that holds a flop array of more than 4,096 bits fails,
+because the layout flow refuses it.
 
-Each netlist is timed in OpenROAD with the slow Liberty files of the cells
-and macros. Gain-based buffering (``repair_design -pre_placement``) runs
-first, because ``abc`` leaves high-fanout nets unbuffered. There is no
-placement, so the clock is ideal and wires come from the wire-load model.
+Each unit netlist is timed flat in OpenROAD with the slow Liberty files of
+the cells and macros. Gain-based buffering (``repair_design
+-pre_placement``) runs first, because ``abc`` leaves high-fanout nets
+unbuffered, and the buffered netlist is written out for the whole-encoder
+run. There is no placement, so the clock is ideal and wires come from the
+wire-load model. Only setup and hold checks at data pins are reported. The
+reset is synchronous and enters every flop through its data logic, so it is
+timed with the data.
+
+3.2 Whole encoder
+-----------------
+
+The default build has about three million cells, most of them in sixteen
+identical lanes, which is more than one Yosys run can map within the memory
+of one build machine. The whole encoder is therefore assembled rather than
+mapped flat. The glue logic of ``hd_top`` is mapped with every unit as a
+black box, and each black box is renamed to the netlist of its unit, so the
+sixteen lanes all instantiate the one lane netlist. The lanes differ only in
+``LANE_ID``, which no lane logic reads. OpenSTA then links the glue with the
+buffered unit netlists into the flat encoder of about three million cells
+and times it against the same constraints, with the unit ports as internal
+nets. Every path between units is timed through both units' logic, and the
+top-level ports carry the port delays of the constraints.
+
+Cell counts, flops, macros and area of the whole encoder are summed from the
+units, with the lane counted sixteen times. Cells are standard cells only,
+and SRAM macros are counted apart, as the logic budget requires.
+
+3.3 Reports
+-----------
 
 The script fails when a tool, the PDK or a macro library is missing, when a
-unit fails to synthesize or time, when a report section is missing, and when
-any unit has negative setup slack. The results are in ``build/syn``, one
-folder a unit, with ``summary.txt`` beside them. A subset of units can be
-given on the command line (``syn/synth.sh lane cs``), and ``top`` names the
-whole encoder. Two units run at a time (``SYNTH_JOBS``). With
+unit fails to synthesize or time, when a report section or a statistics
+file is missing, when any unit or the assembled encoder has negative setup
+slack, and when a lane holds more than 60,000 cells or the default build more
+than 1.3 million. The results are in ``build/syn``, one folder a unit and
+``top`` for the assembled encoder, with ``summary.txt`` beside them. The
+summary lists each unit with its worst setup path, the encoder by unit with
+the budget checks, and the worst setup path to each of the 40 worst
+endpoints of the encoder.
+
+Every unit folder holds ``subunits.txt``, the cells, flops, macros and area
+of every sub-unit of the unit, indented by level, with instances of a
+generate loop summed on one line (``g_bank[*].u_coef``). The summary repeats
+the table of the lane.
+
+A subset of units can be given on the command line (``syn/synth.sh lane
+cs``), and ``top`` runs the assembly from the unit netlists already in the
+build folder. One unit runs at a time by default (``SYNTH_JOBS``), and each
+tool run is held to 8 GB of virtual memory (``SYNTH_MEMORY_KB``). With
 ``SYNTH_REUSE=elab`` the last elaboration is kept, and with
 ``SYNTH_REUSE=netlist`` the existing netlists are only timed again.
 
-3.2 Constraints
+3.4 Constraints
 ---------------
 
 The constraints of ``syn/hd_syn.sdc`` are listed below. They serve both the
@@ -202,15 +247,22 @@ fifth of the period is left on the far side of every port.
 4. Results
 ==========
 
-4.1 Run
--------
+4.1 Runs
+--------
 
-The results below were measured by ``make synth`` (``syn/synth.sh``) on the
-working tree of commit 2839e60 with uncommitted unit changes, as elaborated
-at 12:56 UTC on 20 December 2026. One elaboration served every unit. The
-netlist of ``g_lane[0]`` stands for all sixteen lanes, and the four AXI
-arbiters were synthesized one by one. The whole ``hd_top`` was not
-synthesized as one netlist.
+Two runs are reported. The first is the flat unit run of ``make synth`` on
+the working tree of commit 2839e60 with uncommitted unit changes, as
+elaborated at 12:56 UTC on 20 December 2026, before the hierarchy was kept
+and before the whole-encoder assembly existed. Sections 4.2 to 4.4 give its
+results. The netlist of ``g_lane[0]`` stood for all sixteen lanes there as
+well.
+
+The second is the hierarchical run of ``syn/synth.sh`` with the assembly, on
+a copy of commit e69599e, elaborated once at 16:31 UTC on 20 December 2026
+(``SYNTH_REUSE=elab``). Its units ran in two processes side by side, one
+starting with the lane. Section 4.5 gives the units that had finished when
+this document was written. The assembly of ``hd_top`` needs every unit and
+had not run.
 
 4.2 Size
 --------
@@ -408,13 +460,134 @@ The failing paths are listed below with the change they need in the RTL.
      - The read word (or the shifted pass distortion) is registered, and the
        sum and compare move to the next clock.
 
+4.5 Hierarchical run
+--------------------
+
+The units of the hierarchical run that had finished are listed below.
+Cells are standard cells without the macros, and the area includes the
+macros. The first three rows are commit e69599e, and the last two are
+``hd_quant`` and ``hd_cbsched`` with the band-table banks, the dispatch
+during the band walk and the lane overlap described in the unit documents,
+synthesized the same way from that commit with those changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area (mm²)
+     - Worst setup slack (ns)
+   * - ``hd_lane``
+     - 198,138
+     - 27,664
+     - 24
+     - 5.46
+     - 0.27
+   * - ``hd_ctrl``
+     - 77,672
+     - 13,645
+     - 1
+     - 1.57
+     - not reached
+   * - ``hd_axi_rd_arb`` (port A)
+     - 264
+     - 57
+     - 0
+     - 0.00
+     - 7.86
+   * - ``hd_quant`` with the changes
+     - 63,919
+     - 14,967
+     - 4
+     - 1.74
+     - 2.49
+   * - ``hd_cbsched`` with the changes
+     - 70,908
+     - 14,476
+     - 10
+     - 2.16
+     - 3.77
+
+Keeping the hierarchy costs the lane about 13% of its cells (198,138
+against 175,300 standard cells flat), because constants and unused outputs
+are no longer propagated across sub-unit boundaries. ``hd_ctrl`` grows by
+less than 1%. ``hd_quant`` grows by about 5,400 flops for the second bank of
+its band and ROI rectangle tables, which are held in flops.
+
+The sub-units of the lane are listed below, from ``subunits.txt``. They show
+where the lane's cells go against its budget of 60,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Instances
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_bpc.g_pass[*].u_pass``
+     - 3
+     - 71,198
+     - 4,644
+     - 0
+   * - ``u_bpc.g_bank[*].u_eta`` (state memory in flops)
+     - 8
+     - 50,951
+     - 10,320
+     - 0
+   * - ``u_bpc.u_summary``
+     - 1
+     - 13,454
+     - 3,264
+     - 0
+   * - rest of ``u_bpc``
+     - 1
+     - 17,472
+     - 443
+     - 16
+   * - ``u_rdhull``
+     - 1
+     - 22,725
+     - 4,443
+     - 8
+   * - ``u_mq``
+     - 1
+     - 12,192
+     - 1,734
+     - 0
+   * - ``u_wr``
+     - 1
+     - 9,779
+     - 2,639
+     - 0
+   * - ``hd_lane`` own logic
+     - 1
+     - 367
+     - 177
+     - 0
+
+The worst setup path of the lane starts at the read of ``u_rdhull.u_dists``
+and ends at ``u_rdhull.state[3]``, 51 gate levels, and now meets the clock
+by 0.27 ns. Its hold slack before the clock tree is -0.92 ns, left to hold
+repair as in section 4.3.
+
+The whole-encoder figures (cells, flops and macros of the default build by
+unit, and the worst paths between units) need every unit and were not
+reached. The flow was checked on its parts: the glue of ``hd_top`` maps to
+no standard cell with its 28 unit instances as black boxes, and OpenSTA
+links the glue with a buffered unit netlist and times the paths through it.
+
 5. Layout
 =========
 
 ``syn/config.mk`` and ``syn/pdn.tcl`` configure the OpenROAD flow of
 ``$FLOW_HOME`` for one unit, chosen by ``HD_UNIT`` (``quant`` by default).
-The flow starts from the netlist of ``make synth``, because the unit ports
-are SystemVerilog interfaces that the flow cannot take as a top level. The
+The flow starts from the netlist of ``make synth`` (``netlist.v`` of the
+unit, with its sub-units as modules and its ports split into bits), because
+the unit ports are SystemVerilog interfaces that the flow cannot take as a
+top level. The
 configuration lists the LEF, GDS and Liberty files of every bit-masked macro
 from ``$PDK_ROOT`` at the slow, typical and fast corners, runs the slow and
 fast corners, and keeps a hold margin of 0.2 ns.

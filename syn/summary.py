@@ -1,12 +1,18 @@
 #!/usr/bin/env python3
 # =============================================================================
 # summary.py
-# Cell, area and worst-path table of a synthesis run
+# Size, budget and worst-path tables of a synthesis run
 # =============================================================================
 
+import json
 import re
 import sys
 from pathlib import Path
+
+CLOCK_PERIOD = 15.625
+LANES = 16
+LANE_BUDGET = 60_000
+DESIGN_BUDGET = 1_300_000
 
 
 def fail(message):
@@ -21,16 +27,105 @@ def section(text, name):
     return match.group(1)
 
 
-def cell_counts(stat):
-    total = re.search(r"^\s*(\d+)\s+[\d.E+-]*\s*cells$", stat, re.M)
-    total = total or re.search(r"Number of cells:\s+(\d+)", stat)
-    area = re.search(r"Chip area for (?:top )?module.*?:\s+([\d.]+)", stat)
-    if not total or not area:
-        fail("stat report without cell count or chip area")
-    flops = sum(int(n) for n, _ in re.findall(r"^\s*(\d+)\s+[\d.E+-]*\s*(sg13g2_(?:df|sdf)\S*)", stat, re.M))
-    macros = sum(int(n) for n, _ in re.findall(r"^\s*(\d+)\s+[\d.E+-]*\s*(RM_IHPSG13_\S*)", stat, re.M))
-    return int(total.group(1)), float(area.group(1)), flops, macros
+# -----------------------------------------------------------------------------
+# Cell counts from the hierarchical statistics
+# -----------------------------------------------------------------------------
 
+def is_flop(cell_type):
+    return re.match(r"sg13g2_(s?df|dlh|dll)", cell_type) is not None
+
+
+def is_macro(cell_type):
+    return cell_type.startswith("RM_IHPSG13_")
+
+
+class Hierarchy:
+    """Standard cells, flops, macros and area of every module, with its children."""
+
+    def __init__(self, path):
+        try:
+            stat = json.loads(path.read_text())
+            self.modules = {name.lstrip("\\"): body for name, body in stat["modules"].items()}
+        except (OSError, ValueError, KeyError) as error:
+            fail(f"unreadable statistics {path}: {error}")
+        self.memo = {}
+
+    def children(self, module):
+        counts = self.modules[module].get("num_cells_by_type", {})
+        return {name.lstrip("\\"): n for name, n in counts.items() if name.lstrip("\\") in self.modules}
+
+    def totals(self, module):
+        if module in self.memo:
+            return self.memo[module]
+        body = self.modules[module]
+        cells = flops = macros = 0
+        area = float(body.get("area", 0.0))
+        for cell_type, count in body.get("num_cells_by_type", {}).items():
+            cell_type = cell_type.lstrip("\\")
+            if cell_type in self.modules:
+                continue
+            # Units left as black boxes in the top glue are counted apart.
+            if is_macro(cell_type):
+                macros += count
+            elif cell_type.startswith("sg13g2_"):
+                cells += count
+                flops += count if is_flop(cell_type) else 0
+        # The area in the statistics already includes the sub-modules.
+        for child, count in self.children(module).items():
+            child_cells, child_flops, child_macros, _ = self.totals(child)
+            cells += count * child_cells
+            flops += count * child_flops
+            macros += count * child_macros
+        self.memo[module] = (cells, flops, macros, area)
+        return self.memo[module]
+
+
+def instance_path(module):
+    # Elaborated module names end in the instance path, for example
+    # hd_bpc$hd_top.g_lane[0].u_lane.u_bpc.
+    return module.split("$", 1)[1] if "$" in module else module
+
+
+def subunit_rows(hierarchy, module, prefix, depth, rows):
+    groups = {}
+    for child in hierarchy.children(module):
+        path = instance_path(child)
+        local = path[len(prefix) + 1:] if path.startswith(prefix + ".") else path
+        label = re.sub(r"\[\d+\]", "[*]", local)
+        groups.setdefault(label, []).append(child)
+    for label in sorted(groups):
+        members = groups[label]
+        sums = [0, 0, 0, 0.0]
+        for child in members:
+            for index, value in enumerate(hierarchy.totals(child)):
+                sums[index] += value * hierarchy.children(module)[child]
+        count = sum(hierarchy.children(module)[child] for child in members)
+        rows.append((depth, label, count, *sums))
+        subunit_rows(hierarchy, members[0], instance_path(members[0]), depth + 1, rows)
+
+
+def subunit_report(hierarchy, top):
+    rows = []
+    children = list(hierarchy.children(top))
+    prefix = instance_path(children[0]).rsplit(".", 1)[0] if children else ""
+    subunit_rows(hierarchy, top, prefix, 0, rows)
+    cells, flops, macros, area = hierarchy.totals(top)
+    own = hierarchy.modules[top]
+    own_cells = sum(n for t, n in own.get("num_cells_by_type", {}).items()
+                    if t.lstrip("\\") not in hierarchy.modules and not is_macro(t))
+    # A nested row counts one instance of the row above it.
+    lines = [f"{'sub-unit':56} {'count':>5} {'cells':>9} {'flops':>8} {'macros':>6} {'area um2':>12}"]
+    lines.append(f"{top:56} {1:5} {cells:9} {flops:8} {macros:6} {area:12.0f}")
+    lines.append(f"{'  (own logic)':56} {1:5} {own_cells:9}")
+    for depth, label, count, c, f, m, a in rows:
+        name = "  " * (depth + 1) + label
+        lines.append(f"{name:56} {count:5} {c:9} {f:8} {m:6} {a:12.0f}")
+    return "\n".join(lines)
+
+
+# -----------------------------------------------------------------------------
+# Timing reports
+# -----------------------------------------------------------------------------
 
 def worst_path(setup, names):
     start = re.search(r"^start (\S+)", names, re.M)
@@ -45,31 +140,100 @@ def worst_path(setup, names):
     for instance, pin in re.findall(r"[v^] (\S+)/(\S+) \((?:sg13g2_|RM_IHPSG13_)", body):
         if pin in ("CLK", "Q", "D") or re.match(r"[AB]_", pin):
             continue
-        if re.match(r"(gain|fanout|split|wire|max_cap|max_length)\d", instance):
+        if re.match(r"(gain|fanout|split|wire|max_cap|max_length)\d", instance.split("/")[-1]):
             continue
         depth += 1
     return start.group(1), end.group(1), float(slack.group(1)), depth
 
 
-build = Path(sys.argv[1])
-violations = 0
-rows = []
-for unit in sys.argv[2:]:
-    stat = (build / unit / "stat.txt").read_text()
-    timing = (build / unit / "timing.log").read_text()
-    cells, area, flops, macros = cell_counts(stat)
-    start, end, slack, depth = worst_path(section(timing, "setup"), section(timing, "names"))
-    hold = re.search(r"^worst slack min (-?[\d.]+)", section(timing, "summary"), re.M)
+def timing(unit_dir):
+    path = unit_dir / "timing.log"
+    if not path.is_file():
+        fail(f"no timing report {path}")
+    text = path.read_text()
+    start, end, slack, depth = worst_path(section(text, "setup"), section(text, "names"))
+    hold = re.search(r"^worst slack min (-?[\d.]+)", section(text, "summary"), re.M)
     if not hold:
-        fail(f"{unit}: no hold summary")
-    violations += slack < 0
-    rows.append((unit, cells, flops, macros, area, slack, float(hold.group(1)), depth, start, end))
+        fail(f"{unit_dir.name}: no hold summary")
+    return text, start, end, slack, float(hold.group(1)), depth
 
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+
+build = Path(sys.argv[1])
+units = sys.argv[2:]
+problems = []
+rows = []
+sizes = {}
+
+for unit in units:
+    if unit == "top":
+        continue
+    unit_dir = build / unit
+    hierarchy = Hierarchy(unit_dir / "stat.json")
+    tops = [m for m in hierarchy.modules if "$" not in m]
+    if len(tops) != 1:
+        fail(f"{unit}: expected one unit module in the statistics, found {tops}")
+    cells, flops, macros, area = hierarchy.totals(tops[0])
+    sizes[unit] = (cells, flops, macros, area)
+    (unit_dir / "subunits.txt").write_text(subunit_report(hierarchy, tops[0]) + "\n")
+    _, start, end, slack, hold, depth = timing(unit_dir)
+    if slack < 0:
+        problems.append(f"{unit} has negative setup slack ({slack:.3f} ns)")
+    rows.append((unit, cells, flops, macros, area, slack, hold, depth, start, end))
+
+print("Units, each synthesized once (cells are standard cells, macros excluded)")
 print(f"{'unit':10} {'cells':>8} {'flops':>7} {'macros':>6} {'area um2':>12} "
       f"{'setup ns':>9} {'hold ns':>8} {'depth':>5}  worst path")
 for unit, cells, flops, macros, area, slack, hold, depth, start, end in rows:
     print(f"{unit:10} {cells:8} {flops:7} {macros:6} {area:12.0f} "
           f"{slack:9.3f} {hold:8.3f} {depth:5}  {start} -> {end}")
 
-if violations:
-    fail(f"{violations} unit(s) with negative setup slack at 15.625 ns")
+if "lane" in sizes and sizes["lane"][0] > LANE_BUDGET:
+    problems.append(f"a lane holds {sizes['lane'][0]} cells against a budget of {LANE_BUDGET}")
+
+for unit in units:
+    if unit == "lane":
+        print(f"\nSub-units of {unit}")
+        print((build / unit / "subunits.txt").read_text().rstrip())
+
+if "top" in units:
+    top_dir = build / "top"
+    glue = Hierarchy(top_dir / "stat.json").totals("hd_top")
+    missing = [u for u in ("ctrl", "ingest", "dwt", "quant", "cbsched", "lane", "rate", "t2", "cs",
+                           "a_rd_arb", "a_wr_arb", "b_rd_arb", "b_wr_arb") if u not in sizes]
+    for unit in missing:
+        hierarchy = Hierarchy(build / unit / "stat.json")
+        tops = [m for m in hierarchy.modules if "$" not in m]
+        sizes[unit] = hierarchy.totals(tops[0])
+    print("\nDefault build hd_top, assembled from the unit netlists")
+    print(f"{'unit':10} {'count':>5} {'cells':>9} {'flops':>8} {'macros':>6} {'area mm2':>9}")
+    total = [glue[0], glue[1], glue[2], glue[3]]
+    for unit, (cells, flops, macros, area) in sizes.items():
+        count = LANES if unit == "lane" else 1
+        print(f"{unit:10} {count:5} {count * cells:9} {count * flops:8} {count * macros:6} "
+              f"{count * area / 1e6:9.2f}")
+        for index, value in enumerate((cells, flops, macros, area)):
+            total[index] += count * value
+    print(f"{'top glue':10} {1:5} {glue[0]:9} {glue[1]:8} {glue[2]:6} {glue[3] / 1e6:9.2f}")
+    print(f"{'total':10} {'':5} {total[0]:9} {total[1]:8} {total[2]:6} {total[3] / 1e6:9.2f}")
+    if total[0] > DESIGN_BUDGET:
+        problems.append(f"the default build holds {total[0]} cells against a budget of {DESIGN_BUDGET}")
+
+    text, start, end, slack, hold, depth = timing(top_dir)
+    paths = re.findall(r"^path (-?[\d.eE+-]+) (\S+) (\S+)$", section(text, "paths"), re.M)
+    if not paths:
+        fail("top: no path list")
+    print(f"\nhd_top worst setup slack {slack:.3f} ns, hold {hold:.3f} ns, depth {depth}")
+    print(f"{'slack ns':>9}  start -> end (worst path to each of the worst endpoints)")
+    for path_slack, path_start, path_end in sorted(paths, key=lambda p: float(p[0]))[:40]:
+        print(f"{float(path_slack):9.3f}  {path_start} -> {path_end}")
+    if slack < 0:
+        problems.append(f"hd_top has negative setup slack ({slack:.3f} ns)")
+
+if problems:
+    for problem in problems:
+        print(f"summary: {problem}", file=sys.stderr)
+    fail(f"{len(problems)} check(s) failed at {CLOCK_PERIOD} ns and the cell budgets")

@@ -1,17 +1,19 @@
 #!/usr/bin/env bash
 # =============================================================================
 # synth.sh
-# Unit synthesis to SG13G2 cells and slow-corner timing
+# Unit and whole-encoder synthesis with slow-corner timing
 # =============================================================================
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build/syn}
-jobs=${SYNTH_JOBS:-2}
+jobs=${SYNTH_JOBS:-1}
+memory_kb=${SYNTH_MEMORY_KB:-8000000}
+unit_list=(ctrl ingest dwt quant cbsched lane rate t2 cs a_rd_arb a_wr_arb b_rd_arb b_wr_arb)
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(ctrl ingest dwt quant cbsched lane rate t2 cs a_rd_arb a_wr_arb b_rd_arb b_wr_arb)
+  units=("${unit_list[@]}" top)
 fi
 
 # Abc hangs where TMPDIR is long.
@@ -22,11 +24,14 @@ fail() {
   exit 1
 }
 
+# Every tool run is held to one share of the machine.
+ulimit -v "$memory_kb"
+
 # -----------------------------------------------------------------------------
 # Tools and libraries
 # -----------------------------------------------------------------------------
 
-for tool in yosys openroad python3; do
+for tool in yosys openroad sta python3; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 [ -n "${PDK_ROOT:-}" ] || fail "PDK_ROOT is not set"
@@ -63,11 +68,17 @@ declare -A instance=(
   [a_wr_arb]='hd_axi_wr_arb$hd_top.u_a_wr_arb'
   [b_rd_arb]='hd_axi_rd_arb$hd_top.u_b_rd_arb'
   [b_wr_arb]='hd_axi_wr_arb$hd_top.u_b_wr_arb'
-  [top]='hd_top'
 )
 for unit in "${units[@]}"; do
-  [ -n "${instance[$unit]:-}" ] || fail "unknown unit $unit"
+  [ "$unit" = top ] || [ -n "${instance[$unit]:-}" ] || fail "unknown unit $unit"
 done
+
+unit_top() {
+  case $1 in
+    *_arb) echo "hd_axi_$1" ;;
+    *) echo "hd_$1" ;;
+  esac
+}
 
 # -----------------------------------------------------------------------------
 # Elaboration with the macro mapping
@@ -88,7 +99,7 @@ else
   echo "synth: elaborating hd_top with HD_MACROS"
   yosys -q -l "$build/elab.log" -p "$read_macros \
     read_slang -D HD_MACROS -f rtl/hd_top.f \
-      rtl/lib/hd_ram_1p_macro.sv rtl/lib/hd_ram_2p_macro.sv \
+      rtl/lib/hd_ram_macro_pkg.sv rtl/lib/hd_ram_1p_macro.sv rtl/lib/hd_ram_2p_macro.sv \
       --top hd_top --keep-hierarchy; \
     hierarchy -top hd_top; \
     write_rtlil $build/elab.il" > /dev/null || fail "elaboration failed, see $build/elab.log"
@@ -98,26 +109,27 @@ fi
 # Unit synthesis and timing
 # -----------------------------------------------------------------------------
 
+# The hierarchy below each unit is kept, so that the size of every sub-unit
+# can be reported, and the unit netlists are later assembled into hd_top.
 # Kogge-Stone carry chains replace the default ripple adders before mapping.
 run_unit() {
   local unit=$1
   local dir=$build/$unit
-  local top=hd_$unit
-  [ "$unit" = top ] && top=hd_top
-  [[ "$unit" == *_arb ]] && top=hd_axi_$unit
+  local top
+  top=$(unit_top "$unit")
   mkdir -p "$dir"
   rm -f "$dir/timing.log"
 
   # A netlist newer than the elaborated design is timed again as it is.
   if [ "$reuse" = netlist ] || [ "$dir/netlist.v" -nt "$build/elab.il" ]; then
-    [ -s "$dir/stat.txt" ] || fail "no netlist of $unit to time"
+    [ -s "$dir/stat.json" ] || fail "no netlist of $unit to time"
     echo "synth: reusing $dir/netlist.v"
   else
-    rm -f "$dir/stat.txt" "$dir/netlist.v"
+    rm -f "$dir/stat.txt" "$dir/stat.json" "$dir/netlist.v" "$dir/hier.v" "$dir/repaired.v"
     yosys -q -l "$dir/yosys.log" -p "read_rtlil $build/elab.il; \
       hierarchy -top ${instance[$unit]}; \
       rename -top $top; \
-      synth -top $top -flatten -run begin:fine; \
+      synth -top $top -run begin:fine; \
       select t:\$mem_v2; \
       write_json -selected $dir/memories.json; \
       select -clear; \
@@ -129,9 +141,12 @@ run_unit() {
       opt_clean; \
       setundef -zero; \
       hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO; \
+      opt_clean -purge; \
+      tee -q -o $dir/stat.txt stat -top $top $stat_liberty; \
+      tee -q -o $dir/stat.json stat -json -top $top $stat_liberty; \
+      write_verilog -noattr -noexpr $dir/hier.v; \
       splitnets -ports; \
       opt_clean -purge; \
-      tee -q -o $dir/stat.txt stat $stat_liberty; \
       write_verilog -noattr -noexpr $dir/netlist.v" > /dev/null || {
       echo "synth: yosys failed on $unit, see $dir/yosys.log" >&2
       return 1
@@ -143,8 +158,8 @@ run_unit() {
     return 1
   }
 
-  TIMING_TOP=$top TIMING_NETLIST=$dir/netlist.v TIMING_SDC=syn/hd_syn.sdc \
-    TIMING_LIBS="$stdcell_lib ${macro_libs[*]}" \
+  TIMING_TOP=$top TIMING_NETLIST=$dir/hier.v TIMING_SDC=syn/hd_syn.sdc \
+    TIMING_LIBS="$stdcell_lib ${macro_libs[*]}" TIMING_REPAIRED=$dir/repaired.v \
     openroad -no_init -no_splash -threads 1 -exit syn/timing.tcl > "$dir/timing.log" 2>&1 || {
     echo "synth: timing failed on $unit, see $dir/timing.log" >&2
     return 1
@@ -152,9 +167,88 @@ run_unit() {
   echo "synth: $unit done"
 }
 
+# -----------------------------------------------------------------------------
+# Whole encoder from the unit netlists
+# -----------------------------------------------------------------------------
+
+# Each unit is mapped once. The glue of hd_top is mapped with every unit as
+# a black box, and all sixteen lanes instantiate the one lane netlist, whose
+# parameters differ only in LANE_ID, which no lane logic reads. The top
+# netlist is then timed flat from the buffered unit netlists.
+run_top() {
+  local dir=$build/top
+  local unit
+  local map=""
+  mkdir -p "$dir"
+  rm -f "$dir/glue.v" "$dir/timing.log"
+
+  for unit in "${unit_list[@]}"; do
+    [ -s "$build/$unit/repaired.v" ] || fail "top needs the timed netlist of $unit"
+  done
+
+  # Unit instance types in hd_top, each mapped to its unit netlist
+  local cell_type
+  while read -r cell_type; do
+    local mapped=""
+    for unit in "${unit_list[@]}"; do
+      local pattern=${instance[$unit]}
+      [ "$unit" = lane ] && pattern='hd_lane$hd_top.g_lane['
+      if [[ "$cell_type" == "$pattern"* ]]; then
+        mapped=$(unit_top "$unit")
+      fi
+    done
+    [ -n "$mapped" ] || fail "hd_top instance type $cell_type belongs to no unit"
+    map+="chtype -map $cell_type $mapped; "
+  done < <(awk '/^module \\hd_top$/ {inside = 1; next}
+                inside && /^end$/ {exit}
+                inside && $1 == "cell" && $2 !~ /^\$/ {sub(/^\\/, "", $2); print $2}' "$build/elab.il")
+
+  local blackboxes=""
+  for unit in "${unit_list[@]}"; do
+    blackboxes+="copy ${instance[$unit]} $(unit_top "$unit"); blackbox $(unit_top "$unit"); "
+  done
+
+  yosys -q -l "$dir/yosys.log" -p "read_rtlil $build/elab.il; \
+    $blackboxes \
+    $map \
+    hierarchy -top hd_top; \
+    synth -top hd_top -flatten -run begin:fine; \
+    opt -fast -full; memory_map; opt -full; \
+    dfflibmap -liberty $stdcell_lib; \
+    abc -liberty $stdcell_lib -D 15625; \
+    opt_clean; \
+    setundef -zero; \
+    hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO; \
+    opt_clean -purge; \
+    tee -q -o $dir/stat.txt stat -top hd_top $stat_liberty; \
+    tee -q -o $dir/stat.json stat -json -top hd_top $stat_liberty; \
+    write_verilog -noattr -noexpr $dir/glue.v" > /dev/null || fail "yosys failed on the top glue, see $dir/yosys.log"
+
+  local netlists="$dir/glue.v"
+  for unit in "${unit_list[@]}"; do
+    netlists+=" $build/$unit/repaired.v"
+  done
+
+  TIMING_TOP=hd_top TIMING_NETLIST="$netlists" TIMING_SDC=syn/hd_syn.sdc \
+    TIMING_LIBS="$stdcell_lib ${macro_libs[*]}" \
+    sta -no_init -no_splash -threads 1 -exit syn/timing_top.tcl > "$dir/timing.log" 2>&1 ||
+    fail "timing failed on top, see $dir/timing.log"
+
+  # A unit that did not link would be timed as an empty black box.
+  if grep -E "Creating black box|port .* not found" "$dir/timing.log" > /dev/null; then
+    fail "a unit netlist did not link into hd_top, see $dir/timing.log"
+  fi
+  echo "synth: top done"
+}
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
 status=0
 running=0
 for unit in "${units[@]}"; do
+  [ "$unit" = top ] && continue
   if [ $running -ge "$jobs" ]; then
     wait -n || status=1
     running=$((running - 1))
@@ -167,6 +261,12 @@ while [ $running -gt 0 ]; do
   running=$((running - 1))
 done
 [ $status -eq 0 ] || fail "one or more units failed"
+
+with_top=0
+for unit in "${units[@]}"; do
+  [ "$unit" = top ] && with_top=1
+done
+[ $with_top -eq 0 ] || run_top
 
 # -----------------------------------------------------------------------------
 # Summary

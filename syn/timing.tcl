@@ -27,6 +27,11 @@ read_sdc $::env(TIMING_SDC)
 set_max_fanout 16 [current_design]
 repair_design -pre_placement
 
+# The buffered netlist is what the whole-encoder timing assembles.
+if {[info exists ::env(TIMING_REPAIRED)]} {
+  write_verilog $::env(TIMING_REPAIRED)
+}
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
