@@ -389,8 +389,9 @@ header and EOC lie outside every budget. Layer l has the effective budget
 B'_l, the smallest of its own budget and, for every later layer k with a
 budget, the budget of k minus the bytes that layers l + 1 to k add with no
 contribution: one byte for each empty packet, plus six with SOP and two with
-EPH, and 14 bytes for each tile-part that only those layers open. A layer
-without a budget, and without a later budgeted layer, takes every pass.
+EPH, and 14 bytes for each tile-part that only those layers open (one a
+layer with TP_SPLIT under LRCP, none otherwise). A layer without a budget,
+and without a later budgeted layer, takes every pass.
 
 For a threshold T, a block's truncation point in layer l is its last hull
 point with slope at least T, or its point of layer l - 1 if that is later.
@@ -399,22 +400,54 @@ above. Bisection runs 16 iterations with
 lo = 0 and hi = T_(l-1) (65536 for the first layer): mid = (lo + hi) >> 1,
 and hi = mid when the total at mid is within B'_l, else lo = mid. T_l = hi.
 
-Two fill steps follow, in this order.
+Two fill steps follow, in this order. Each visits the blocks once, in the
+order in which they appear in the packets of layer l, and each trial keeps a
+change only when the exact total with it stays within B'_l.
 
-1. Blocks are visited once in packet order. A block's next hull point after
-   its layer-l point is taken when the exact total with it stays within
-   B'_l.
-2. Blocks are visited once more in packet order. A block whose next pass
-   after its layer-l point does not end a codeword segment gets its
-   contribution lengthened by the largest count of that pass's code bytes
-   that keeps the exact total within B'_l and does not end with 0xFF. Its
-   pass count then includes that pass, and a later layer adds to the block
-   only from the pass after it. A pass that ends a segment is never split,
-   because the rest of its segment could not be signalled later.
+1. A block's next hull point after its layer-l point is tried.
+2. The passes after a block's layer-l point are tried whole, one at a time,
+   up to the first that does not fit. That pass is then cut: the
+   contribution ends after the largest count of its code bytes that fits
+   and whose last byte is not 0xFF, and no byte of it is taken when no
+   count qualifies. A pass that ends a codeword segment is cut only in the
+   tile's last layer, because no later layer could signal the rest of its
+   segment.
+
+A cut pass counts in the layer's pass count. A later layer adds to the block
+from the pass after it and sends the rest of the cut pass with it, in the
+same codeword segment. A whole pass never ends on 0xFF (section 7), so no
+packet body holds 0xFF followed by a byte above 0x8F.
 
 If the total with no new contribution already exceeds B'_l, the layer gets
 no new contribution, the tile completes, and its status has
 ``BUDGET_IMPOSSIBLE``.
+
+10.1 Fill Reached
+-----------------
+
+The lossless size of layer l is its exact total when layer l takes every
+pass that the earlier layers left. Every budgeted layer ends within its
+budget unless ``BUDGET_IMPOSSIBLE`` is set. Where the lossless size is
+larger than the budget, the rules above reach at least 97% of it except in
+the cases below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Why 97% is not reached
+   * - B'_l below 97% of the layer's budget
+     - A later budget leaves too little room. No codestream can reach 97%,
+       because every packet of the later layers holds at least its empty
+       bytes.
+   * - Budget within a few bytes of the tile's empty total
+     - The header bits of one new contribution, with its inclusion and zero
+       bit-plane codes, cost more than the budget's remaining 3%.
+   * - Terminate-all, or the terminated passes of bypass, in a layer
+       before the last
+     - Only whole passes can be taken, so the room left is smaller than
+       the cost of every block's next pass. A cut would lose the rest of
+       the segment for every later layer.
 
 11. Packets and Progression
 ===========================

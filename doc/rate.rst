@@ -106,6 +106,46 @@ listed below.
 The completion carries result ``OK``, the same flags, and in ``bytes`` the
 packet bytes of the tile.
 
+2.1 Fill choices
+----------------
+
+The fill steps move some blocks past their threshold point. The fill steps
+and these records are not in this build (section 4). For every block that a
+fill step moved in layer l, ``hd_rate`` sends one record with the
+block's final point in that layer, one record a clock, before it raises
+``valid`` for the same tile. Records come layer by layer and, within a
+layer, in packet order. The record fields of ``hd_alloc_if`` are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fill_valid``, ``fill_ready``
+     - 1
+     - Handshake of one record
+   * - ``fill_layer``
+     - 4
+     - Layer l
+   * - ``fill_block``
+     - 12
+     - Block index k
+   * - ``fill_passes``
+     - 8
+     - Pass count of the block through layer l
+   * - ``fill_bytes``
+     - 24
+     - Code bytes of the block through layer l
+
+A block without a record in layer l ends that layer at its threshold point,
+the last hull point with slope at least ``threshold[l]``, or at its point of
+layer l - 1 if that is later. A record replaces that point. When
+``fill_bytes`` is below the cumulative length of pass ``fill_passes - 1``,
+that pass is cut there, and the rest of it goes with the block's next
+contribution, in the same codeword segment.
+
 3. Ports
 ========
 
@@ -156,17 +196,18 @@ build.
      - Built
    * - ``BUDGET_IMPOSSIBLE``
      - Built
-   * - Fill steps after the bisection
-     - Not built
-   * - Pass cache of 4,096 entries, hull window per block
-     - Not built
+   * - Fill steps after the bisection, and the fill records of section 2.1
+     - Not in this build
+   * - Pass cache of 8,192 entries, block state with three slots, sweeps of
+       one contribution a clock through the shared header coder
+     - Not in this build
 
 Without the fill steps a layer can stop well short of its budget when one
 hull step adds a large share of it. Every run is a whole engine run, which
-reloads the block summaries, clears the 8,192 tag-tree nodes and reads the
-pass entries from the tile slot. A run costs about 20,000 clocks on the
-small test tiles, and a tile with four searched layers needs 65 to 70 runs,
-so the stage is far slower than the tile period on large tiles.
+reloads the block summaries, clears the tag-tree nodes and reads the pass
+entries from the tile slot. A run costs about 20,000 clocks on the small
+test tiles, and a tile with four searched layers needs 65 to 70 runs, so the
+stage is far slower than the tile period on large tiles.
 
 5. Verification
 ===============

@@ -101,6 +101,8 @@ class hd_model_tile;
 
   bit                coef_overflow;
   bit                budget_impossible;
+  longint unsigned   lossless_bytes    [LAYERS_MAX];
+  longint unsigned   effective_budget  [LAYERS_MAX];
   longint unsigned   total_unstuffed;
   int                thresholds        [LAYERS_MAX];
   hd_model_packet    packets           [         $];
@@ -113,11 +115,15 @@ class hd_model_tile;
   longint unsigned   first_part_header;
   int                part_first        [         $];
 
+  // Cleared to compare a rate stage that has no fill steps yet
+  bit                fill_steps;
+
   function new(hd_model_job job_in, hd_model_mem mem_in, hd_model_coder coder_in);
     job = job_in;
     mem = mem_in;
     coder = coder_in;
     keep_symbols = 0;
+    fill_steps = 1;
     header_bits = new();
   endfunction
 
@@ -578,6 +584,10 @@ class hd_model_tile;
       blocks[k].layer_bytes[l] = -1;
     end
     for (int l = 0; l < job.layers; l++) thresholds[l] = 0;
+    for (int l = 0; l < LAYERS_MAX; l++) begin
+      lossless_bytes[l]   = 0;
+      effective_budget[l] = 0;
+    end
     if (last_budget >= 0) allocate_budgets(last_budget);
   endfunction
 
@@ -585,6 +595,7 @@ class hd_model_tile;
   function void allocate_budgets(int last_budget);
     longint unsigned effective;
     longint unsigned empty_bytes;
+    longint unsigned room;
     longint unsigned total;
     int              lo;
     int              hi;
@@ -603,14 +614,21 @@ class hd_model_tile;
         continue;
       end
 
+      // lossless size, with every remaining pass in this layer
+      set_threshold_points(l, 0);
+      foreach (blocks[k]) blocks[k].layer_end[l] = blocks[k].passes;
+      lossless_bytes[l] = tile_total(l);
+
       // effective budget
       effective   = (job.budget[l] != 0) ? job.budget[l] : 64'hFFFF_FFFF_FFFF;
       empty_bytes = 0;
       for (int k2 = l + 1; k2 <= last_budget; k2++) begin
         empty_bytes += empty_packet_bytes();
-        if (job.budget[k2] != 0 && job.budget[k2] - empty_bytes < effective)
-          effective = (job.budget[k2] > empty_bytes) ? job.budget[k2] - empty_bytes : 0;
+        if (job.tp_split && job.prog == PROG_LRCP) empty_bytes += 14;
+        room = (job.budget[k2] > empty_bytes) ? job.budget[k2] - empty_bytes : 0;
+        if (job.budget[k2] != 0 && room < effective) effective = room;
       end
+      effective_budget[l] = effective;
 
       // no new contribution at all
       set_threshold_points(l, 65536);
@@ -632,6 +650,7 @@ class hd_model_tile;
       thresholds[l] = hi;
       previous = hi;
       set_threshold_points(l, hi);
+      if (!fill_steps) continue;
 
       // fill step 1: next hull point of each block in packet order
       order = packet_blocks;
@@ -644,24 +663,33 @@ class hd_model_tile;
         if (tile_total(l) > effective) blk.layer_end[l] = saved;
       end
 
-      // fill step 2: every block lengthened inside its next pass
-      foreach (order[i]) fill_bytes(blocks[order[i]], l, effective);
+      // fill step 2: whole passes, then a cut inside the first that does not fit
+      foreach (order[i]) fill_bytes(blocks[order[i]], l, effective, l == job.layers - 1);
     end
   endfunction
 
-  // Largest count of the next pass's bytes within the budget, not ending on
-  // 0xFF. Header stuffing makes the exact total uneven in the count, so the
+  // Following passes of the block are taken whole while the exact total fits.
+  // The first that does not fit is cut at the largest byte count within the
+  // budget that does not end on 0xFF. A pass that ends a codeword segment is
+  // cut only in the last layer, because its rest could never be sent.
+  // Header stuffing makes the exact total uneven in the count, so the
   // bisection runs on the unstuffed total, which grows with every byte and
   // never exceeds the exact one, and the count then steps down until the
   // exact total fits.
-  function void fill_bytes(hd_model_block blk, int l, longint unsigned effective);
+  function void fill_bytes(hd_model_block blk, int l, longint unsigned effective, bit last_layer);
     int pass;
     int start;
     int lo;
     int hi;
     int mid;
     pass = blk.layer_end[l];
-    if (pass >= blk.passes || blk.term[pass]) return;
+    while (pass < blk.passes) begin
+      blk.layer_end[l] = pass + 1;
+      if (tile_total(l) > effective) break;
+      pass++;
+    end
+    blk.layer_end[l] = pass;
+    if (pass >= blk.passes || (blk.term[pass] && !last_layer)) return;
     start = blk.length_at(pass);
     lo = 0;
     hi = blk.length[pass] - start;
