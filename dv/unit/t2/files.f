@@ -1,26 +1,34 @@
 rtl/pkg/hd_pkg.sv
 rtl/pkg/hd_geom_pkg.sv
+rtl/packet/hd_t2_pkg.sv
 rtl/if/hd_job_if.sv
 rtl/if/hd_done_if.sv
 rtl/if/hd_axi_rd_if.sv
 rtl/if/hd_alloc_if.sv
 rtl/if/hd_pkt_if.sv
+rtl/if/hd_t2_walk_if.sv
+rtl/if/hd_t2_contrib_if.sv
+rtl/if/hd_t2_hdr_if.sv
 rtl/lib/hd_fifo.sv
 rtl/lib/hd_ram_1p.sv
 rtl/lib/hd_ram_2p.sv
-rtl/packet/hd_t2_pkg.sv
 rtl/packet/hd_t2_fetch.sv
-rtl/packet/hd_t2_hdr.sv
+rtl/packet/hd_t2_level.sv
+rtl/packet/hd_t2_pack.sv
+rtl/packet/hd_t2_coder.sv
 rtl/packet/hd_t2_geom.sv
 rtl/packet/hd_t2_iter.sv
+rtl/packet/hd_t2_walk.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv
 rtl/packet/hd_t2.sv
 rtl/rate/hd_rate.sv
 rtl/chk/hd_t2_chk.sv
+rtl/chk/hd_t2_coder_chk.sv
 rtl/chk/hd_t2_bind.sv
 rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_bind.sv
-+incdir+dv/unit/t2
++incdir+dv/model
+dv/model/hd_model_pkg.sv
 dv/unit/t2/t2_mem.sv
 dv/unit/t2/tb_t2.sv

@@ -5,12 +5,15 @@
 
 module t2_mem
   import hd_pkg::*;
-(
+#(
+    parameter int unsigned STREAM = 0
+) (
     input logic            clk,
     input logic            rst_n,
           hd_axi_rd_if.arb axi,
     input int              stall_pct,
-    input int              latency
+    input int              latency,
+    input int unsigned     seed
 );
 
   typedef struct {
@@ -19,12 +22,21 @@ module t2_mem
     longint          due;
   } burst_t;
 
-  burst_t queue [$];
-  int     beat;
-  longint cycle;
+  burst_t          queue  [$];
+  int              beat;
+  longint          cycle;
+  longint unsigned state;
+
+  // xorshift64*, seeded from the test seed and this stream at each reset
+  function automatic int unsigned next();
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    return 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
 
   function automatic int unsigned rnd(int unsigned lo, int unsigned hi);
-    return lo + ($urandom % (hi - lo + 1));
+    return lo + (next() % (hi - lo + 1));
   endfunction
 
   always @(posedge clk) begin
@@ -37,6 +49,7 @@ module t2_mem
       queue.delete();
       beat  = 0;
       cycle = 0;
+      state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15 + 64'(STREAM) * 64'hBF58_476D_1CE4_E5B9;
     end else begin
       cycle++;
       if (axi.arvalid && axi.arready) begin
@@ -57,7 +70,7 @@ module t2_mem
         logic [127:0] data;
         for (int i = 0; i < 16; i++) begin
           automatic longint unsigned a = queue[0].addr + 16 * beat + i;
-          data[8*i+:8] = tb_t2.mem.exists(a) ? tb_t2.mem[a] : 8'($urandom);
+          data[8*i+:8] = tb_t2.mem.exists(a) ? tb_t2.mem[a] : 8'(next());
         end
         axi.rvalid <= 1'b1;
         axi.rdata  <= data;

@@ -1,14 +1,12 @@
 // =============================================================================
 // tb_t2.sv
-// Rate and packet stage testbench against the packet model
+// Rate and packet stage testbench against the reference model
 // =============================================================================
-
-`include "t2_model.sv"
-`include "rate_model.sv"
 
 module tb_t2;
 
   import hd_pkg::*;
+  import hd_model_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -45,31 +43,52 @@ module tb_t2;
   );
 
   // ---------------------------------------------------------------------------
-  // Settings and memory
+  // Settings
   // ---------------------------------------------------------------------------
 
-  int unsigned  seed = 1;
-  int           tiles = 4;
-  int           stall_pct = 30;
-  int           latency = 20;
-  int           chain = 1;
-  int           max_passes = 40;
-  int           directed = 0;
-  int           comps = 0;
-  int           verbose = 0;
-  longint       cycle = 0;
-  int           late_blocks = 0;
-  int           reset_tile = -1;
-  int           reset_delay = 3000;
-  int           budgets = 0;
-  int           fill_check = 0;
-  int           budget_kind = -1;
-  longint       limit = 4_000_000;
+  int unsigned     seed = 1;
+  int              tiles = 4;
+  int              stall_pct = 30;
+  int              latency = 20;
+  int              chain = 1;
+  int              max_passes = 40;
+  int              directed = 0;
+  int              comps = 0;
+  int              verbose = 0;
+  int              reset_tile = -1;
+  int              reset_delay = 3000;
+  int              budgets = 0;
+  int              budget_kind = -1;
+  int              fill = 1;
+  int              fill_check = 0;
+  int              force_prog = -1;
+  int              force_sop = -1;
+  int              force_eph = -1;
+  int              force_tp = -1;
+  int              force_style = -1;
+  int              style_mask = 63;
+  int              blocks_max = 600;
+  int              model_only = 0;
+  longint          limit = 4_000_000;
+  longint          cycle = 0;
 
-  byte unsigned mem                [longint unsigned];
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+
+  // xorshift64*, because Verilator does not apply $urandom(seed) to the
+  // process that later draws the numbers
+  longint unsigned rng_state;
+
+  function automatic int unsigned next_random();
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
 
   function automatic int unsigned rnd(int unsigned lo, int unsigned hi);
-    return lo + ($urandom % (hi - lo + 1));
+    return lo + (next_random() % (hi - lo + 1));
   endfunction
 
   function automatic void fail(string why);
@@ -80,66 +99,34 @@ module tb_t2;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > limit) fail("watchdog: no progress");
-    if (verbose > 0 && u_rate.u_engine.state == u_rate.u_engine.ST_PKT_DONE)
-      $display(
-          "%0d dry packet %0d: header %0d body %0d (l %0d r %0d c %0d p %0d)",
-          cycle,
-          u_rate.u_engine.packet_index,
-          u_rate.u_engine.hdr_bytes,
-          u_rate.u_engine.body_bytes,
-          u_rate.u_engine.it_layer,
-          u_rate.u_engine.it_res,
-          u_rate.u_engine.it_comp,
-          u_rate.u_engine.it_prec
-      );
-    if (verbose > 2 && u_rate.engine_start)
-      $display(
-          "%0d rate run: phase %s layer %0d lo %0d hi %0d every %h thresholds %0d %0d %0d %0d",
-          cycle,
-          u_rate.phase.name(),
-          u_rate.layer,
-          u_rate.lo,
-          u_rate.hi,
-          u_rate.start_every,
-          u_rate.start_threshold[0],
-          u_rate.start_threshold[1],
-          u_rate.start_threshold[2],
-          u_rate.start_threshold[3]
-      );
-    if (verbose > 3 && u_t2.u_engine.state == u_t2.u_engine.ST_PKT_DONE)
-      $display(
-          "real packet %0d: header %0d body %0d",
-          u_t2.u_engine.packet_index,
-          u_t2.u_engine.hdr_bytes,
-          u_t2.u_engine.body_bytes
-      );
-    if (verbose > 1 && cycle % 2000 == 0)
-      $display(
-          "%0d rate %s %s hdr %s | t2 %s %s | got %0d",
-          cycle,
-          u_rate.u_engine.state.name(),
-          u_rate.u_engine.mode.name(),
-          u_rate.u_engine.u_hdr.state.name(),
-          u_t2.u_engine.state.name(),
-          u_t2.u_engine.mode.name(),
-          got.size()
-      );
   end
 
-  t2_mem u_mem_rate (
+  // ---------------------------------------------------------------------------
+  // Memory
+  // ---------------------------------------------------------------------------
+
+  byte unsigned mem[longint unsigned];
+
+  t2_mem #(
+      .STREAM(1)
+  ) u_mem_rate (
       .clk      (clk),
       .rst_n    (rst_n),
       .axi      (rd_rate),
       .stall_pct(stall_pct),
-      .latency  (latency)
+      .latency  (latency),
+      .seed     (seed)
   );
 
-  t2_mem u_mem_t2 (
+  t2_mem #(
+      .STREAM(2)
+  ) u_mem_t2 (
       .clk      (clk),
       .rst_n    (rst_n),
       .axi      (rd_t2),
       .stall_pct(stall_pct),
-      .latency  (latency)
+      .latency  (latency),
+      .seed     (seed)
   );
 
   // ---------------------------------------------------------------------------
@@ -185,331 +172,493 @@ module tb_t2;
   end
 
   // ---------------------------------------------------------------------------
-  // Header sizes of the dry run against the real run, packet by packet
+  // Tile under test and its model
   // ---------------------------------------------------------------------------
 
-  int    dry_header[string];
-  int    headers_compared;
+  hd_model_mem     model_mem;
+  hd_model_coder   model_coder;
+  hd_model_job     mjob;
+  hd_model_tile    tile;
+  hd_job_t         job;
+  hd_slot_layout_t layout;
 
-  function automatic string packet_key(int l, int r, int c, longint p);
-    return $sformatf("%0d %0d %0d %0d", l, r, c, p);
+  int              layers;
+  int              ncomp;
+  int              prog;
+  bit              sop;
+  bit              eph;
+  bit              tp_split;
+  longint          tx0;
+  longint          ty0;
+  longint          tx1;
+  longint          ty1;
+  int              levels     [4];
+  int              xcb        [4];
+  int              ycb        [4];
+  int              style      [4];
+  int              ppx        [4] [6];
+  int              ppy        [4] [6];
+  bit              every_pass [16];
+  int              threshold  [16];
+  int unsigned     budget     [16];
+  int              last_budget;
+
+  byte unsigned    want       [$];
+  int              part_bytes [$];
+  int              packet_at  [$];
+
+  // statistics over the run
+  int              fill_layers;
+  int              fill_short;
+  int              fill_squeezed;
+  int              fill_whole;
+  int              impossible_tiles;
+  int              late_blocks;
+  int              cut_passes;
+  int              cut_segment_ends;
+  int              stuffed_endings;
+  int              budget_tiles;
+
+  // Descriptor words as software writes them, for the model's job decoder
+  function automatic void descriptor(ref logic [31:0] words[128]);
+    foreach (words[i]) words[i] = '0;
+    words[0]  = 32'(tx1);
+    words[1]  = 32'(ty1);
+    words[2]  = 32'(tx0);
+    words[3]  = 32'(ty0);
+    words[4]  = 32'(tx1);
+    words[5]  = 32'(ty1);
+    words[9]  = {16'd1, 16'd1};
+    words[10] = 32'(ncomp) | (32'(prog) << 4) | (32'(layers) << 8) | (32'(sop) << 13) |
+        (32'(eph) << 14) | (32'd1 << 15) | (32'd1 << 16) | (32'(tp_split) << 17);
+    for (int l = 0; l < 16; l++) words[22+l] = budget[l];
+    for (int c = 0; c < 4; c++) begin
+      words[40+16*c] = 32'd8 | (32'(levels[c]) << 8) | (32'(xcb[c]) << 12) | (32'(ycb[c]) << 16) |
+          (32'(style[c]) << 20) | (32'd2 << 28);
+      for (int r = 0; r < 4; r++)
+      words[43+16*c] |= (32'(ppx[c][r]) << (8 * r)) | (32'(ppy[c][r]) << (8 * r + 4));
+      for (int r = 4; r < 6; r++)
+      words[44+16*c] |= (32'(ppx[c][r]) << (8 * (r - 4))) | (32'(ppy[c][r]) << (8 * (r - 4) + 4));
+    end
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && u_rate.u_engine.state == u_rate.u_engine.ST_PKT_DONE) begin
-      dry_header[packet_key(
-        u_rate.u_engine.it_layer,
-        u_rate.u_engine.it_res,
-        u_rate.u_engine.it_comp,
-        u_rate.u_engine.it_prec
-      )] = int'(u_rate.u_engine.hdr_bytes);
-    end
-    if (chain && rst_n && u_t2.u_engine.state == u_t2.u_engine.ST_PKT_DONE) begin
-      automatic
-      string
-      k = packet_key(
-          u_t2.u_engine.it_layer, u_t2.u_engine.it_res, u_t2.u_engine.it_comp, u_t2.u_engine.it_prec
-      );
-      if (!dry_header.exists(k)) fail($sformatf("packet %s has no dry-run header", k));
-      if (dry_header[k] != int'(u_t2.u_engine.hdr_bytes))
-        fail(
-            $sformatf(
-            "packet %s: header of %0d bytes, dry run %0d", k, u_t2.u_engine.hdr_bytes, dry_header[k]
-            ));
-      headers_compared++;
-    end
-  end
+  function automatic void build_model();
+    logic [31:0] words[128];
+    descriptor(words);
+    mjob = new(words);
+    tile = new(mjob, model_mem, model_coder);
+    tile.build_geometry();
+    tile.build_precincts();
+    tile.first_part_header = 14;
+    tile.fill_steps = fill != 0;
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Tile content
+  // Tile geometry
   // ---------------------------------------------------------------------------
 
-  t2_model model;
-  rate_model rates;
-  int fill_short;
-  int fill_layers;
-  int impossible_tiles;
-  hd_job_t job;
-  hd_slot_layout_t layout;
-  byte unsigned code[int][$];
-
-  function automatic void make_tile(int t);
-    int tries = 0;
-    do begin
-      model = new();
-      job = '0;
-      model.ncomp = directed ? 1 : (comps != 0) ? comps : rnd(1, 3);
-      model.tx0 = directed ? 0 : rnd(0, 40);
-      model.ty0 = directed ? 0 : rnd(0, 40);
-      model.tx1 = model.tx0 + ((directed == 3) ? 1024 : directed ? 4 : rnd(1, 40));
-      model.ty1 = model.ty0 + ((directed == 3) ? 1024 : directed ? 4 : rnd(1, 40));
-      model.layers = (directed == 3) ? 2 : directed ? 1 : rnd(1, 4);
-      model.prog = directed ? 0 : rnd(0, 4);
-      model.sop = directed ? 0 : 1'(rnd(0, 1));
-      model.eph = directed ? 0 : 1'(rnd(0, 1));
-      model.tp_split = (directed || model.prog == 3) ? 0 : 1'(rnd(0, 1));
-      for (int c = 0; c < model.ncomp; c++) begin
-        model.levels[c] = directed ? 0 : rnd(0, 3);
-        model.xcb[c] = (directed == 3) ? 4 : rnd(2, 4);
-        model.ycb[c] = (directed == 3) ? 4 : rnd(2, 4);
-        for (int r = 0; r < 6; r++) begin
-          model.ppx[c][r] = rnd((r == 0) ? 1 : 2, 6);
-          model.ppy[c][r] = rnd((r == 0) ? 1 : 2, 6);
-          if (rnd(0, 9) == 0) model.ppx[c][r] = 15;
-          if (directed) model.ppx[c][r] = (directed == 3) ? 15 : 6;
-          if (directed) model.ppy[c][r] = (directed == 3) ? 15 : 6;
-        end
+  function automatic void choose_geometry();
+    ncomp = directed ? 1 : (comps != 0) ? comps : rnd(1, 3);
+    tx0 = directed ? 0 : rnd(0, 40);
+    ty0 = directed ? 0 : rnd(0, 40);
+    tx1 = tx0 + ((directed == 3) ? 1024 : (directed == 8) ? 96 : (directed == 4) ? 8 :
+                 (directed == 7) ? rnd(8, 40) : directed ? 4 : rnd(1, 40));
+    ty1 = ty0 + ((directed == 3) ? 1024 : (directed == 8) ? 48 : (directed == 7) ? rnd(8, 40) :
+                 directed ? 4 : rnd(1, 40));
+    layers = (directed == 3 || directed == 8) ? 2 : (directed == 5 || directed == 7) ? 3 :
+        directed ? 1 : rnd(1, 4);
+    prog = (force_prog >= 0) ? force_prog : (directed && directed != 7) ? 0 : rnd(0, 4);
+    sop = (force_sop >= 0) ? 1'(force_sop) : (directed == 7 || directed == 8) ? 1'b1 :
+        directed ? 1'b0 : 1'(rnd(0, 1));
+    eph = (force_eph >= 0) ? 1'(force_eph) : (directed == 7 || directed == 8) ? 1'b1 :
+        directed ? 1'b0 : 1'(rnd(0, 1));
+    tp_split = (force_tp >= 0) ? 1'(force_tp) : directed ? 1'b0 : 1'(rnd(0, 1));
+    if (prog == 3) tp_split = 0;
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = (directed && directed != 7) ? 0 : rnd(0, 3);
+      xcb[c] = (directed == 3 || directed == 8) ? 4 : (directed == 4) ? 2 : rnd(2, 4);
+      ycb[c] = (directed == 3 || directed == 8) ? 4 : (directed == 4) ? 2 : rnd(2, 4);
+      style[c] = (force_style >= 0) ? force_style : rnd(0, 63);
+      style[c] &= style_mask;
+      if (directed == 1 || directed == 2 || directed == 4 || directed == 8) style[c] = 0;
+      if (directed == 5 || directed == 6) style[c] = 1 << STYLE_TERMALL;
+      for (int r = 0; r < 6; r++) begin
+        ppx[c][r] = rnd((r == 0) ? 1 : 2, 6);
+        ppy[c][r] = rnd((r == 0) ? 1 : 2, 6);
+        if (rnd(0, 9) == 0) ppx[c][r] = 15;
+        if (directed && directed != 7) ppx[c][r] = (directed == 8) ? 4 : (directed == 3) ? 15 : 6;
+        if (directed && directed != 7) ppy[c][r] = (directed == 8) ? 4 : (directed == 3) ? 15 : 6;
       end
-      for (int l = 0; l < 16; l++) begin
-        model.every_pass[l] = chain ? 1'b1 : 1'(rnd(0, 3) == 0);
-        model.threshold[l]  = rnd(0, 65536);
-      end
-      model.build_geometry();
-      tries++;
-    end while ((model.blocks_total > (budgets ? 60 : 600) || model.nodes_total > 1200) &&
-               tries < 50 && directed != 3);
-    if (directed == 3 && (model.blocks_total != 4096 || model.nodes_total != 5461))
-      fail($sformatf("full tile has %0d blocks and %0d nodes", model.blocks_total, model.nodes_total
-           ));
-
-    // descriptor
-    job.ncomp = 3'(model.ncomp);
-    job.prog = hd_prog_e'(model.prog);
-    job.layers = 5'(model.layers);
-    job.sop = model.sop;
-    job.eph = model.eph;
-    job.tp_split = model.tp_split;
-    job.tx0 = model.tx0;
-    job.ty0 = model.ty0;
-    job.tx1 = model.tx1;
-    job.ty1 = model.ty1;
-    for (int c = 0; c < model.ncomp; c++) begin
-      job.comp[c].levels = 3'(model.levels[c]);
-      job.comp[c].xcb = 4'(model.xcb[c]);
-      job.comp[c].ycb = 4'(model.ycb[c]);
-      for (int r = 0; r < 6; r++)
-      job.comp[c].precincts[r] = {4'(model.ppy[c][r]), 4'(model.ppx[c][r])};
     end
+    for (int l = 0; l < 16; l++) begin
+      every_pass[l] = chain ? 1'b1 : 1'(rnd(0, 3) == 0);
+      threshold[l]  = rnd(0, 65536);
+      budget[l]     = 0;
+      if (directed == 5) begin
+        every_pass[l] = chain;
+        threshold[l]  = 60_000 - 10_000 * l;
+      end
+    end
+  endfunction
 
-    // blocks, pass tables and code bytes
+  // ---------------------------------------------------------------------------
+  // Synthetic blocks: pass tables and code bytes that keep the rules of the
+  // lane's output (no 0xFF followed by a byte above 0x8F, no pass ending on
+  // 0xFF, segment ends where the style flags put them)
+  // ---------------------------------------------------------------------------
+
+  function automatic bit ends_segment(int block_style, int pass, int passes);
+    if (pass == passes - 1 || block_style[STYLE_TERMALL]) return 1;
+    if (!block_style[STYLE_BYPASS]) return 0;
+    return pass == 9 || (pass >= 10 && (pass - 10) % 3 != 0);
+  endfunction
+
+  function automatic void make_block(hd_model_block b);
+    int length;
+    int slope;
+    int step;
+    bit ff_rich;
+    length = 0;
+    slope = (directed == 5) ? 60_000 : rnd(20000, 65535);
+    ff_rich = rnd(0, 3) == 0;
+    b.passes = (rnd(0, 4) == 0) ? 0 : rnd(1, max_passes);
+    b.zero_planes = rnd(0, 20);
+    if (directed == 1 || directed == 6) begin
+      b.passes = max_passes;
+      b.zero_planes = 0;
+    end
+    if (directed == 2) begin
+      b.passes = 1;
+      b.zero_planes = 0;
+    end
+    if (directed == 4) begin
+      b.passes = 1;
+      b.zero_planes = 4;
+    end
+    if (directed == 5) begin
+      b.passes = 6;
+      b.zero_planes = 1;
+    end
+    if (directed == 7) b.passes = 0;
+    if (directed == 8) begin
+      b.passes = 20;
+      b.zero_planes = rnd(0, 3);
+    end
+    b.area_overflow = 0;
+    b.hull_points = 0;
+    b.length = new[b.passes];
+    b.term = new[b.passes];
+    b.hull = new[b.passes];
+    b.slope = new[b.passes];
+    b.data.delete();
+    for (int j = 0; j < b.passes; j++) begin
+      step = rnd(0, 30);
+      if (rnd(0, 19) == 0) step = rnd(100, 3000);
+      if (directed == 1 || directed == 6) step = 1 + j % 3;
+      if (directed == 2) step = 2047;
+      if (directed == 4) step = (b.index == 0) ? 255 : 10;
+      if (directed == 5) step = (j == 0) ? 5 : (j == 1) ? 200 : (j == 2) ? 3 : (j == 3) ? 1000 :
+          (j == 4) ? 2 : 40;
+      if (directed == 8) step = rnd(25, 45);
+      length += step;
+      b.length[j] = length;
+      b.term[j]   = ends_segment(b.style, j, b.passes);
+      b.hull[j]   = (rnd(0, 1) == 1 || directed == 8) && slope > 1;
+      if (directed == 5) b.hull[j] = j == 2 || j == 4 || j == 5;
+      b.slope[j] = b.hull[j] ? slope : 0;
+      if (b.hull[j]) begin
+        b.hull_points++;
+        slope -= (directed == 5) ? 10000 : rnd(1, slope / 4 + 1);
+      end
+    end
+    for (int i = 0; i < length; i++) begin
+      byte unsigned v;
+      v = ff_rich && rnd(0, 2) == 0 ? 8'hFF : 8'(next_random());
+      if (i > 0 && b.data[i-1] == 8'hFF) v = 8'(rnd(0, 'h8F));
+      b.data.push_back(v);
+    end
+    for (int j = 0; j < b.passes; j++)
+    if (b.length[j] > 0 && b.data[b.length[j]-1] == 8'hFF) b.data[b.length[j]-1] = 8'h7F;
+  endfunction
+
+  // Pass tables and code bytes into the tile slot
+  function automatic void place_blocks();
+    byte unsigned    entries[$];
+    longint unsigned at;
     mem.delete();
-    code.delete();
     layout = '0;
-    layout.blocks = 13'(model.blocks_total);
+    layout.blocks = 13'(tile.blocks.size());
     layout.table_base = 32'h0010_0000 + 16 * rnd(0, 255);
     layout.table_stride = 24'(16 + 16 * ((max_passes + 1) / 2));
     layout.code_base = 32'h0040_0000 + 16 * rnd(0, 255);
     layout.code_stride = 24'h8000;
-    model.blocks.delete();
-    for (int k = 0; k < model.blocks_total; k++) begin
-      t2_block b = new();
-      int length = 0;
-      longint unsigned ta = layout.table_base + longint'(k) * layout.table_stride;
-      bit term_all = rnd(0, 3) == 0;
-      int slope = rnd(20000, 65535);
-      b.k = k;
-      b.passes = (rnd(0, 4) == 0) ? 0 : rnd(1, max_passes);
-      b.zbp = rnd(0, 20);
-      if (directed == 1 || directed == 2) begin
-        b.passes = (directed == 2) ? 1 : max_passes;
-        b.zbp = 0;
-      end
-      for (int j = 0; j < b.passes; j++) begin
-        int step = rnd(0, 30);
-        if (rnd(0, 19) == 0) step = rnd(100, 3000);
-        if (directed == 1 || directed == 2) step = (directed == 2) ? 2047 : 1;
-        length += step;
-        b.len.push_back(length);
-        b.term.push_back(term_all || j == b.passes - 1 || rnd(0, 3) == 0);
-        b.hull.push_back(rnd(0, 1) == 1 && slope > 1);
-        b.slope.push_back(b.hull[j] ? slope : 0);
-        if (b.hull[j]) slope -= rnd(1, slope / 4 + 1);
-      end
-      model.blocks.push_back(b);
-      // summary
-      mem[ta]   = 8'(b.passes);
-      mem[ta+1] = 8'(b.zbp);
-      mem[ta+2] = 0;
-      mem[ta+3] = 0;
-      for (int i = 0; i < 4; i++) mem[ta+4+i] = 8'(length >> (8 * i));
-      for (int i = 8; i < 16; i++) mem[ta+i] = (i < 12) ? 8'd0 : 8'(k >> (8 * (i - 12)));
-      // pass entries
-      for (int j = 0; j < b.passes; j++) begin
-        longint unsigned ea = ta + 16 + 8 * j;
-        logic [63:0] e = '0;
-        e[23:0] = 24'(b.len[j]);
-        e[24] = b.term[j];
-        e[25] = b.hull[j];
-        e[47:32] = 16'(b.slope[j]);
-        for (int i = 0; i < 8; i++) mem[ea+i] = e[8*i+:8];
-      end
-      for (int i = 0; i < length; i++) begin
-        byte unsigned v = 8'($urandom);
-        code[k].push_back(v);
-        mem[layout.code_base+longint'(k)*layout.code_stride+i] = v;
-      end
-    end
-    if (budgets) begin
-      choose_budgets();
-      for (int l = 0; l < 16; l++) job.budget[l] = 32'(rates.budget[l]);
-      rates.allocate(code);
-    end else begin
-      model.run(code);
+    foreach (tile.blocks[k]) begin
+      tile.blocks[k].pass_table(entries);
+      at = layout.table_base + longint'(k) * layout.table_stride;
+      foreach (entries[i]) mem[at+i] = entries[i];
+      at = layout.code_base + longint'(k) * layout.code_stride;
+      foreach (tile.blocks[k].data[i]) mem[at+i] = tile.blocks[k].data[i];
     end
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Layer budgets
+  // Allocation in the model
   // ---------------------------------------------------------------------------
 
-  // Cumulative budgets between a few percent of the lossless size and a
-  // little above it, some layers without one, and now and then a first
-  // budget below the mandatory bytes.
+  // Points of the testbench's own thresholds, for hd_t2 run alone
+  function automatic void threshold_points();
+    int point;
+    foreach (tile.blocks[k]) begin
+      point = 0;
+      for (int l = 0; l < 16; l++) begin
+        if (l < layers) begin
+          if (every_pass[l]) point = tile.blocks[k].passes;
+          else
+            for (int p = 0; p < tile.blocks[k].passes; p++)
+            if (tile.blocks[k].hull[p] && tile.blocks[k].slope[p] >= threshold[l] && p + 1 > point)
+              point = p + 1;
+        end
+        tile.blocks[k].layer_end[l]   = point;
+        tile.blocks[k].layer_bytes[l] = -1;
+      end
+    end
+  endfunction
+
+  // Cumulative budgets of one of five kinds, made from the lossless size
   function automatic void choose_budgets();
     longint full;
-    int     kind = (budget_kind >= 0) ? budget_kind : rnd(0, 9);
-    int     permille = 0;
-    rates = new(model);
-    for (int j = 0; j < 16; j++) begin
-      model.every_pass[j] = 1'b1;
-      model.threshold[j]  = 0;
-      rates.budget[j]     = 0;
+    longint empty;
+    int     kind;
+    int     permille;
+    for (int l = 0; l < 16; l++) budget[l] = 0;
+    for (int l = 0; l < 16; l++) mjob.budget[l] = 0;
+    tile.allocate();
+    tile.packetize(layers);
+    full = longint'(tile.bytes_through(layers - 1));
+    empty = longint'(tile.packets.size() / layers) * (1 + (sop ? 6 : 0) + (eph ? 2 : 0));
+    kind = (budget_kind >= 0) ? budget_kind : rnd(0, 9);
+    if (directed == 8) begin
+      budget[0] = 10_000;
+      budget[1] = 10_100;
+    end else if (kind == 2) begin
+      // tight: every layer between 85% and 100% of the lossless size
+      permille = 850;
+      for (int l = 0; l < layers; l++) begin
+        permille = rnd(permille, permille + 150 / layers);
+        budget[l] = 32'(1 + full * permille / 1000);
+      end
+    end else if (kind == 3) begin
+      // close pairs: each budget a little above the one before
+      budget[0] = 32'(1 + full * rnd(100, 700) / 1000);
+      for (int l = 1; l < layers; l++) budget[l] = budget[l-1] + 32'(rnd(0, 32'(2 * empty + 4)));
+    end else begin
+      // loose: a few percent to the whole size, some layers without budget
+      permille = 0;
+      for (int l = 0; l < layers; l++) begin
+        permille = rnd(permille + 1, permille + 1 + 1000 / layers);
+        if (rnd(0, 3) != 0) budget[l] = 32'(1 + full * permille / 1000);
+      end
+      if (rnd(0, 1) == 0 || kind == 1) budget[layers-1] = 32'(1 + full * permille / 1000);
+      if (kind == 0) budget[0] = rnd(1, 6);
+      if (kind == 1) budget[layers-1] = 32'(full + rnd(0, 200));
     end
-    model.run(code);
-    full = rates.total_through(model.layers - 1);
-    for (int l = 0; l < model.layers; l++) begin
-      permille = rnd(permille + 1, permille + 1 + 1000 / model.layers);
-      if (rnd(0, 3) != 0 || l == model.layers - 1) rates.budget[l] = 1 + full * permille / 1000;
-    end
-    if (kind == 0) rates.budget[0] = rnd(1, 6);
-    if (kind == 1) rates.budget[model.layers-1] = full + rnd(0, 200);
+    for (int l = 1; l < layers; l++)
+    if (budget[l] != 0)
+      for (int j = 0; j < l; j++) if (budget[j] > budget[l]) budget[l] = budget[j];
+    for (int l = 0; l < 16; l++) mjob.budget[l] = budget[l];
+    last_budget = -1;
+    for (int l = 0; l < layers; l++) if (budget[l] != 0) last_budget = l;
   endfunction
 
-  // The allocation of hd_rate against the model, then each budget and the
-  // share of it that was reached.
-  task automatic check_allocation(int t);
-    for (int l = 0; l < model.layers; l++) begin
-      if (alloc_rate.every_pass[l] != rates.every_pass[l])
-        fail($sformatf(
-             "tile %0d layer %0d: every-pass flag %0d, model %0d",
-             t,
-             l,
-             alloc_rate.every_pass[l],
-             rates.every_pass[l]
-             ));
-      if (!rates.every_pass[l] && int'(alloc_rate.threshold[l]) != rates.threshold[l])
-        fail($sformatf(
-             "tile %0d layer %0d: threshold %0d, model %0d",
-             t,
-             l,
-             alloc_rate.threshold[l],
-             rates.threshold[l]
-             ));
-    end
-    if (done_rate.result.flags[FLAG_BUDGET_IMPOSSIBLE] != rates.impossible)
-      fail($sformatf(
-           "tile %0d: impossible-budget flag %0d, model %0d",
-           t,
-           done_rate.result.flags[FLAG_BUDGET_IMPOSSIBLE],
-           rates.impossible
-           ));
-    if (alloc_rate.flags != done_rate.result.flags) fail("allocation and completion flags differ");
-    if (rates.impossible) impossible_tiles++;
-    for (int l = 0; l < model.layers; l++) begin
-      if (rates.budget[l] == 0) continue;
-      if (!rates.impossible && rates.allocated[l] > rates.budget[l])
-        fail($sformatf(
-             "tile %0d layer %0d: %0d bytes over a budget of %0d",
-             t,
-             l,
-             rates.allocated[l],
-             rates.budget[l]
-             ));
-      if (rates.lossless[l] > rates.budget[l] && !rates.impossible) begin
-        fill_layers++;
-        if (rates.allocated[l] * 100 < rates.budget[l] * 97) begin
-          fill_short++;
-          $display("tile %0d layer %0d: %0d of %0d budget bytes (%0d per mille), threshold %0d", t,
-                   l, rates.allocated[l], rates.budget[l],
-                   rates.allocated[l] * 1000 / rates.budget[l], rates.threshold[l]);
-        end
+  // Every budget held, and 97% of it reached where the lossless size is
+  // larger. Two cases of the specification's list are told apart and
+  // counted: a later budget that leaves less than 97%, and a layer before
+  // the last in which every block's next pass ends a segment.
+  function automatic void check_budgets(int t);
+    longint unsigned got_bytes;
+    bit              whole_only;
+    int              next;
+    for (int l = 0; l < layers; l++) begin
+      if (budget[l] == 0) continue;
+      got_bytes = tile.bytes_through(l);
+      if (!tile.budget_impossible && got_bytes > budget[l])
+        fail($sformatf("tile %0d layer %0d: model allocates %0d bytes over a budget of %0d", t, l,
+                       got_bytes, budget[l]));
+      if (tile.budget_impossible || tile.lossless_bytes[l] <= budget[l]) continue;
+      fill_layers++;
+      if (got_bytes * 100 >= longint'(budget[l]) * 97) continue;
+      whole_only = l != layers - 1;
+      foreach (tile.blocks[k]) begin
+        next = tile.blocks[k].layer_end[l];
+        if (next < tile.blocks[k].passes && !tile.blocks[k].term[next]) whole_only = 0;
+      end
+      if (tile.effective_budget[l] * 100 < longint'(budget[l]) * 97) begin
+        fill_squeezed++;
+        $display("tile %0d layer %0d: %0d of %0d budget bytes, a later budget leaves %0d", t, l,
+                 got_bytes, budget[l], tile.effective_budget[l]);
+      end else if (whole_only) begin
+        fill_whole++;
+        $display("tile %0d layer %0d: %0d of %0d budget bytes, every next pass ends a segment", t,
+                 l, got_bytes, budget[l]);
+      end else begin
+        fill_short++;
+        $display("tile %0d layer %0d: %0d of %0d budget bytes (%0d per mille), lossless %0d", t,
+                 l, got_bytes, budget[l], got_bytes * 1000 / budget[l], tile.lossless_bytes[l]);
       end
     end
-    if (verbose > 2)
-      for (int l = 0; l < model.layers; l++)
-        $display(
-            "layer %0d: budget %0d effective %0d threshold %0d lossless %0d allocated %0d",
-            l,
-            rates.budget[l],
-            rates.effective[l],
-            rates.threshold[l],
-            rates.lossless[l],
-            rates.allocated[l]
-        );
-    $display("tile %0d: thresholds match after %0d model runs, impossible %0d", t, rates.runs,
-             rates.impossible);
+  endfunction
+
+  // Expected stream, tile-part sizes and counts of what the tile exercised
+  function automatic void expect_stream();
+    int last;
+    want.delete();
+    part_bytes.delete();
+    packet_at.delete();
+    foreach (tile.packets[i]) begin
+      packet_at.push_back(want.size());
+      foreach (tile.packets[i].header[j]) want.push_back(tile.packets[i].header[j]);
+      foreach (tile.packets[i].body[j]) want.push_back(tile.packets[i].body[j]);
+      if (tile.packets[i].header.size() >= 2 + (eph ? 2 : 0) &&
+          tile.packets[i].header[tile.packets[i].header.size()-1-(eph?2:0)] == 8'h00 &&
+          tile.packets[i].header[tile.packets[i].header.size()-2-(eph?2:0)] == 8'hFF)
+        stuffed_endings++;
+    end
+    for (int p = 0; p < tile.tile_parts; p++) begin
+      last = (p + 1 < tile.tile_parts) ? tile.part_first[p+1] : tile.packets.size();
+      part_bytes.push_back(0);
+      for (int i = tile.part_first[p]; i < last; i++)
+      part_bytes[p] += tile.packets[i].header.size() + tile.packets[i].body.size();
+    end
+    foreach (tile.blocks[k]) begin
+      if (tile.blocks[k].first_layer > 0 && tile.blocks[k].first_layer < 16) late_blocks++;
+      for (int l = 0; l < layers; l++) begin
+        if (tile.blocks[k].layer_bytes[l] < 0) continue;
+        cut_passes++;
+        if (tile.blocks[k].term[tile.blocks[k].layer_end[l]-1]) cut_segment_ends++;
+      end
+    end
+  endfunction
+
+  function automatic void make_tile(int t);
+    int tries;
+    tries = 0;
+    do begin
+      choose_geometry();
+      build_model();
+      tries++;
+    end while ((tile.blocks.size() > (budgets ? 60 : blocks_max) || tile.tag_nodes > 1200) &&
+               tries < 50 && directed != 3);
+    if (directed == 3 && (tile.blocks.size() != 4096 || tile.tag_nodes != 5461))
+      fail($sformatf("full tile has %0d blocks and %0d nodes", tile.blocks.size(),
+                     tile.tag_nodes));
+
+    // descriptor of the rate and packet stages
+    job = '0;
+    job.xsiz = 32'(tx1);
+    job.ysiz = 32'(ty1);
+    job.xosiz = 32'(tx0);
+    job.yosiz = 32'(ty0);
+    job.xtsiz = 32'(tx1);
+    job.ytsiz = 32'(ty1);
+    job.tiles_x = 16'd1;
+    job.tiles_y = 16'd1;
+    job.ncomp = 3'(ncomp);
+    job.prog = hd_prog_e'(prog);
+    job.layers = 5'(layers);
+    job.sop = sop;
+    job.eph = eph;
+    job.first_tile = 1'b1;
+    job.last_tile = 1'b1;
+    job.tp_split = tp_split;
+    job.tx0 = 32'(tx0);
+    job.ty0 = 32'(ty0);
+    job.tx1 = 32'(tx1);
+    job.ty1 = 32'(ty1);
+    for (int c = 0; c < ncomp; c++) begin
+      job.comp[c].precision = 5'd8;
+      job.comp[c].guard = 3'd2;
+      job.comp[c].levels = 3'(levels[c]);
+      job.comp[c].xcb = 4'(xcb[c]);
+      job.comp[c].ycb = 4'(ycb[c]);
+      job.comp[c].style = STYLE_W'(style[c]);
+      for (int r = 0; r < 6; r++) job.comp[c].precincts[r] = {4'(ppy[c][r]), 4'(ppx[c][r])};
+    end
+
+    foreach (tile.blocks[k]) make_block(tile.blocks[k]);
+    place_blocks();
+
+    if (budgets) begin
+      choose_budgets();
+      for (int l = 0; l < 16; l++) job.budget[l] = budget[l];
+      tile.allocate();
+      budget_tiles++;
+      if (tile.budget_impossible) impossible_tiles++;
+    end else if (chain) begin
+      last_budget = -1;
+      tile.allocate();
+    end else begin
+      last_budget = -1;
+      threshold_points();
+    end
+    tile.packetize(layers);
+    if (budgets) check_budgets(t);
+    expect_stream();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks of one tile
+  // ---------------------------------------------------------------------------
+
+  task automatic check_allocation(int t);
+    for (int l = 0; l < layers; l++) begin
+      if (alloc_rate.every_pass[l] != (l > last_budget))
+        fail($sformatf("tile %0d layer %0d: every-pass flag %0d, model %0d", t, l,
+                       alloc_rate.every_pass[l], l > last_budget));
+      if (l <= last_budget && int'(alloc_rate.threshold[l]) != tile.thresholds[l])
+        fail($sformatf("tile %0d layer %0d: threshold %0d, model %0d", t, l,
+                       alloc_rate.threshold[l], tile.thresholds[l]));
+    end
+    if (done_rate.result.flags[FLAG_BUDGET_IMPOSSIBLE] != tile.budget_impossible)
+      fail($sformatf("tile %0d: impossible-budget flag %0d, model %0d", t,
+                     done_rate.result.flags[FLAG_BUDGET_IMPOSSIBLE], tile.budget_impossible));
+    if (alloc_rate.flags != done_rate.result.flags) fail("allocation and completion flags differ");
   endtask
+
+  // No 0xFF followed by a byte above 0x8F except the SOP and EPH markers, and
+  // no tile-part ending on 0xFF, where the next marker would follow
+  function automatic void check_markers(int t);
+    bit marker[int];
+    int at;
+    foreach (tile.packets[i]) begin
+      if (sop) marker[packet_at[i]] = 1;
+      if (eph) marker[packet_at[i]+tile.packets[i].header.size()-2] = 1;
+    end
+    for (int i = 0; i + 1 < got.size(); i++)
+    if (got[i] == 8'hFF && got[i+1] > 8'h8F && !marker.exists(i))
+      fail($sformatf("tile %0d byte %0d: 0xFF followed by %02x", t, i, got[i+1]));
+    at = 0;
+    foreach (part_bytes[p]) begin
+      at += part_bytes[p];
+      if (at > 0 && got[at-1] == 8'hFF) fail($sformatf("tile %0d: tile-part %0d ends on 0xFF", t, p));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // One tile through both stages, compared with the model
   // ---------------------------------------------------------------------------
 
   task automatic run_tile(int t);
-    int     total;
     longint began;
     began = cycle;
-    dry_header.delete();
-    total = 0;
-    foreach (model.parts[i]) total += model.parts[i].size();
     if (verbose)
-      $display(
-          "tile %0d: %0d blocks, %0d nodes, %0d packets, %0d parts, %0d bytes",
-          t,
-          model.blocks_total,
-          model.nodes_total,
-          model.packets.size(),
-          model.parts.size(),
-          total
-      );
-    if (verbose) begin
-      $display("tile box %0d %0d %0d %0d prog %0d layers %0d", model.tx0, model.ty0, model.tx1,
-               model.ty1, model.prog, model.layers);
-      for (int c = 0; c < model.ncomp; c++)
-      $display(
-          "comp %0d levels %0d xcb %0d ycb %0d ppx %0d %0d %0d %0d ppy %0d %0d %0d %0d",
-          c,
-          model.levels[c],
-          model.xcb[c],
-          model.ycb[c],
-          model.ppx[c][0],
-          model.ppx[c][1],
-          model.ppx[c][2],
-          model.ppx[c][3],
-          model.ppy[c][0],
-          model.ppy[c][1],
-          model.ppy[c][2],
-          model.ppy[c][3]
-      );
-    end
-    if (verbose > 4)
-      foreach (model.members[s])
-        foreach (model.members[s][i])
-          $display(
-              "model member %s k %0d x %0d y %0d passes %0d",
-              s,
-              model.members[s][i],
-              model.member_x[s][i],
-              model.member_y[s][i],
-              model.blocks[model.members[s][i]].passes
-          );
-    if (verbose)
-      foreach (model.packets[i])
-        $display(
-            "model packet %0d: %0d bytes %s", i, model.packets[i].size(), model.packet_name[i]
-        );
-    foreach (model.blocks[i]) begin
-      if (model.blocks[i].first_layer > 0 && model.blocks[i].first_layer < 16) late_blocks++;
-    end
+      $display("tile %0d: box %0d %0d %0d %0d, %0d comps, prog %0d, layers %0d, sop %0d eph %0d tp %0d, %0d blocks, %0d packets, %0d bytes",
+               t, tx0, ty0, tx1, ty1, ncomp, prog, layers, sop, eph, tp_split, tile.blocks.size(),
+               tile.packets.size(), want.size());
+    if (verbose > 1)
+      for (int l = 0; l < layers; l++)
+        $display("layer %0d: budget %0d effective %0d lossless %0d threshold %0d bytes %0d", l,
+                 budget[l], tile.effective_budget[l], tile.lossless_bytes[l], tile.thresholds[l],
+                 tile.bytes_through(l));
     got.delete();
     got_starts.delete();
 
@@ -522,12 +671,10 @@ module tb_t2;
       @(posedge clk);
       job_rate.valid <= 1'b0;
     end else begin
-      tb_every <= '0;
-      for (int l = 0; l < 16; l++) tb_every[l] <= model.every_pass[l];
-      for (int l = 0; l < 16; l++) tb_threshold[l] <= 17'(model.threshold[l]);
-      tb_parts <= 5'(model.parts.size());
-      for (int p = 0; p < 16; p++)
-      tb_part_bytes[p] <= (p < model.parts.size()) ? model.parts[p].size() : 0;
+      for (int l = 0; l < 16; l++) tb_every[l] <= every_pass[l];
+      for (int l = 0; l < 16; l++) tb_threshold[l] <= 17'(threshold[l]);
+      tb_parts <= 5'(part_bytes.size());
+      for (int p = 0; p < 16; p++) tb_part_bytes[p] <= (p < part_bytes.size()) ? part_bytes[p] : 0;
       tb_tok         <= hd_token_t'(t);
       tb_alloc_valid <= 1'b1;
       do @(negedge clk); while (!alloc_t2.ready);
@@ -539,18 +686,13 @@ module tb_t2;
     if (chain) begin
       done_rate.ready <= 1'b1;
       do @(negedge clk); while (!done_rate.valid);
-      if (budgets) check_allocation(t);
-      if (alloc_rate.parts != 5'(model.parts.size()))
-        fail($sformatf("dry run: %0d tile-parts, model %0d", alloc_rate.parts, model.parts.size()));
-      foreach (model.parts[p]) begin
-        if (alloc_rate.part_bytes[p] != model.parts[p].size())
-          fail($sformatf(
-               "dry run: tile-part %0d has %0d bytes, model %0d",
-               p,
-               alloc_rate.part_bytes[p],
-               model.parts[p].size()
-               ));
-      end
+      check_allocation(t);
+      if (alloc_rate.parts != 5'(part_bytes.size()))
+        fail($sformatf("dry run: %0d tile-parts, model %0d", alloc_rate.parts, part_bytes.size()));
+      foreach (part_bytes[p])
+      if (alloc_rate.part_bytes[p] != part_bytes[p])
+        fail($sformatf("dry run: tile-part %0d has %0d bytes, model %0d", p,
+                       alloc_rate.part_bytes[p], part_bytes[p]));
       @(posedge clk);
       done_rate.ready <= 1'b0;
     end
@@ -562,37 +704,40 @@ module tb_t2;
     @(posedge clk);
     job_t2.valid <= 1'b0;
 
-    // every byte, then the stage goes idle
-    while (got.size() < total || u_t2.running) @(posedge clk);
-    repeat (20) @(posedge clk);
-    if (got.size() != total)
-      fail($sformatf("tile %0d: %0d bytes, model %0d", t, got.size(), total));
+    // every byte, then nothing more for a while
+    while (got.size() < want.size()) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (got.size() != want.size())
+      fail($sformatf("tile %0d: %0d bytes, model %0d", t, got.size(), want.size()));
+    foreach (want[i])
+    if (got[i] != want[i]) begin
+      int packet;
+      packet = 0;
+      while (packet + 1 < packet_at.size() && packet_at[packet+1] <= i) packet++;
+      fail($sformatf("tile %0d packet %0d byte %0d: %02x, model %02x", t, packet,
+                     i - packet_at[packet], got[i], want[i]));
+    end
+    if (got_starts.size() != part_bytes.size()) fail("tile-part starts");
     begin
       automatic int at = 0;
-      foreach (model.packets[i]) begin
-        foreach (model.packets[i][j]) begin
-          if (got[at] != model.packets[i][j])
-            fail($sformatf(
-                 "tile %0d packet %0d byte %0d: %02x, model %02x",
-                 t,
-                 i,
-                 j,
-                 got[at],
-                 model.packets[i][j]
-                 ));
-          at++;
-        end
-      end
-      at = 0;
-      if (got_starts.size() != model.parts.size()) fail("tile-part starts");
-      foreach (model.parts[p]) begin
+      foreach (part_bytes[p]) begin
         if (got_starts[p] != at)
           fail($sformatf("tile-part %0d starts at %0d, model %0d", p, got_starts[p], at));
-        at += model.parts[p].size();
+        at += part_bytes[p];
       end
     end
+    check_markers(t);
+    check_directed();
+    $display("tile %0d: prog %0d, %0d blocks, %0d packets, %0d tile-parts, %0d bytes match, %0d clocks",
+             t, prog, tile.blocks.size(), tile.packets.size(), part_bytes.size(), want.size(),
+             cycle - began);
+  endtask
+
+  // Shapes that the directed tiles must have produced
+  function automatic void check_directed();
+    int h;
     // 148 passes of a block with no zero bit-plane fill the first byte
-    if (directed == 1) begin
+    if (directed == 1 && max_passes == 148) begin
       if (got[0] != 8'hff) fail("directed header does not start with 0xFF");
       if (got[1][7]) fail("no stuffed bit after 0xFF");
     end
@@ -602,11 +747,44 @@ module tb_t2;
       if (got[0] != 8'hef || got[1] != 8'hf7 || got[2] != 8'hff || got[3] != 8'h00)
         fail("directed header ending in 0xFF is not followed by 0x00");
     end
-    $display(
-        "tile %0d: prog %0d, %0d blocks, %0d packets, %0d tile-parts, %0d bytes match, %0d clocks",
-        t, model.prog, model.blocks_total, model.packets.size(), model.parts.size(), total,
-        cycle - began);
-  endtask
+
+    // block 0's codes end on the 24th bit, which completes 0xFF, so block 1
+    // starts behind the stuffed bit
+    if (directed == 4) begin
+      if (got[0] != 8'he1 || got[1] != 8'hbe || got[2] != 8'hff || got[3] != 8'h6a)
+        fail($sformatf("header %02x %02x %02x %02x, want e1 be ff 6a", got[0], got[1], got[2],
+                       got[3]));
+    end
+
+    // Lblock 3 to 8 in layer 0 (200 bytes), to 10 in layer 1 (1000 bytes)
+    if (directed == 5) begin
+      if (tile.blocks[0].lblock != 10)
+        fail($sformatf("Lblock ends at %0d, want 10", tile.blocks[0].lblock));
+    end
+
+    // every packet of a tile without code bytes is SOP, 0x00 and EPH
+    if (directed == 7) begin
+      foreach (tile.packets[i]) begin
+        h = packet_at[i];
+        if (got[h] != 8'hff || got[h+1] != 8'h91 || got[h+6] != 8'h00 || got[h+7] != 8'hff ||
+            got[h+8] != 8'h92 || tile.packets[i].body.size() != 0 ||
+            tile.packets[i].header.size() != 9)
+          fail($sformatf("empty packet %0d is not SOP, 0x00, EPH", i));
+      end
+    end
+
+    // the budget pair: layer 0 between 97% of 10,000 and 10,100 less the
+    // 18 empty packets of layer 1 (9 bytes each)
+    if (directed == 8) begin
+      if (tile.packets.size() != 36) fail($sformatf("%0d packets, want 36", tile.packets.size()));
+      if (tile.effective_budget[0] != 9_938)
+        fail($sformatf("effective budget %0d, want 9938", tile.effective_budget[0]));
+      if (tile.bytes_through(0) < 9_700 || tile.bytes_through(0) > 9_938 ||
+          tile.bytes_through(1) > 10_100 || tile.bytes_through(1) < 9_797)
+        fail($sformatf("layers end at %0d and %0d bytes", tile.bytes_through(0),
+                       tile.bytes_through(1)));
+    end
+  endfunction
 
   // Reset in mid-traffic; the memory models and the sink reset with it.
   task automatic apply_reset();
@@ -636,10 +814,24 @@ module tb_t2;
     void'($value$plusargs("reset_tile=%d", reset_tile));
     void'($value$plusargs("reset_delay=%d", reset_delay));
     void'($value$plusargs("budgets=%d", budgets));
-    void'($value$plusargs("fill_check=%d", fill_check));
     void'($value$plusargs("budget_kind=%d", budget_kind));
+    void'($value$plusargs("fill=%d", fill));
+    void'($value$plusargs("fill_check=%d", fill_check));
+    void'($value$plusargs("prog=%d", force_prog));
+    void'($value$plusargs("sop=%d", force_sop));
+    void'($value$plusargs("eph=%d", force_eph));
+    void'($value$plusargs("tp=%d", force_tp));
+    void'($value$plusargs("style=%d", force_style));
+    void'($value$plusargs("style_mask=%d", style_mask));
+    void'($value$plusargs("blocks_max=%d", blocks_max));
     void'($value$plusargs("limit=%d", limit));
-    void'($urandom(seed));
+    void'($value$plusargs("model_only=%d", model_only));
+    rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
+    if (directed == 8) budgets = 1;
+    hd_model_tables::build();
+    model_mem = new();
+    model_coder = new();
+
     job_rate.valid = 1'b0;
     job_t2.valid = 1'b0;
     done_rate.ready = 1'b0;
@@ -651,25 +843,31 @@ module tb_t2;
 
     for (int t = 0; t < tiles; t++) begin
       make_tile(t);
+      if (model_only) begin
+        @(posedge clk);
+        continue;
+      end
       if (t == reset_tile) begin
         fork
           run_tile(t);
           repeat (reset_delay) @(posedge clk);
         join_any
         disable fork;
-        $display("reset in tile %0d after %0d clocks, %0d bytes out, rate stage %s", t,
-                 reset_delay, got.size(), u_rate.u_engine.state.name());
+        $display("reset in tile %0d after %0d clocks, %0d bytes out", t, reset_delay, got.size());
         apply_reset();
       end
       run_tile(t);
     end
-    $display("real headers equal to their dry-run size: %0d", headers_compared);
-    $display("headers ending in 0xFF: %0d, blocks first included after layer 0: %0d",
-             t2_bits::ff_endings, late_blocks);
+
+    $display("headers ending in 0xFF 0x00: %0d, blocks first included after layer 0: %0d",
+             stuffed_endings, late_blocks);
+    $display("contributions ending inside a pass: %0d, of them in a pass that ends a segment: %0d",
+             cut_passes, cut_segment_ends);
     if (budgets) begin
-      $display("budgeted layers above the lossless size: %0d, below 97%% of the budget: %0d",
-               fill_layers, fill_short);
-      $display("tiles with an impossible budget: %0d", impossible_tiles);
+      $display("budgeted tiles: %0d, with an impossible budget: %0d", budget_tiles,
+               impossible_tiles);
+      $display("budgeted layers above the lossless size: %0d, below 97%%: %0d, limited by a later budget: %0d, by whole passes: %0d",
+               fill_layers, fill_short, fill_squeezed, fill_whole);
       if (fill_check && fill_short > 0)
         fail($sformatf("%0d of %0d layers below 97%% of their budget", fill_short, fill_layers));
     end

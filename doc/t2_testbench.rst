@@ -1,0 +1,367 @@
+===============================
+Hoddesdon-J2K T2 Testbench
+===============================
+
+1. Design
+=========
+
+The T2 testbench runs ``hd_rate`` and ``hd_t2`` together, with the rate
+stage's allocation passed straight to the packet stage, or ``hd_t2`` alone
+with an allocation made by the testbench. Both units are driven through
+their ports only: ``hd_job_if``, one ``hd_axi_rd_if`` client each,
+``hd_alloc_if``, ``hd_done_if`` and ``hd_pkt_if``. The testbench is written
+from the encoder specification and the units' port lists.
+
+Expected values come from the reference model ``hd_model_pkg``. The
+testbench writes descriptor words, from which the model's job decoder and
+tile class build the geometry, the block numbering and the precincts. Every
+block then gets a synthetic pass table and code bytes, and the model
+allocates the layers (section 10 of the encoder specification) and codes the
+packets (section 11). The testbench holds no packet or rate model of its
+own.
+
+All stimulus comes from one xorshift generator seeded by ``+seed``. Each
+memory model has its own generator, seeded at reset from ``+seed`` and its
+stream number, so two tests that differ only in seed run different tiles.
+
+2. Components
+=============
+
+The files of the testbench are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Content
+   * - ``tb_t2.sv``
+     - Top module ``tb_t2``: both units, tile generator, model calls,
+       packet sink and scoreboard
+   * - ``t2_mem.sv``
+     - DRAM model behind one read client, with random ``ARREADY``, read
+       latency and data stalls
+   * - ``files.f``, ``tests.list``
+     - Verilator file list and the test lines
+
+3. Stimulus
+===========
+
+3.1 Tiles
+---------
+
+The tile parameters are drawn as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Parameter
+     - Values
+   * - Components
+     - 1 to 3, or the count of ``+comps``
+   * - Tile
+     - Origin 0 to 40 and size 1 to 40 in each direction
+   * - Levels, code blocks
+     - 0 to 3 levels, xcb and ycb 2 to 4, per component
+   * - Precincts
+     - PPx and PPy 1 to 6 (2 to 6 above resolution 0), PPx 15 one time in
+       ten, per resolution
+   * - Layers, order
+     - 1 to 4 layers, all five progression orders
+   * - Markers
+     - SOP, EPH and tile-part split at random, no split with PCRL
+   * - Style flags
+     - 0 to 63 per component, or the value of ``+style``
+
+Tiles with more than 600 blocks (60 with budgets) or more than 1,200
+tag-tree nodes are drawn again.
+
+3.2 Blocks
+----------
+
+A block has no pass one time in five, otherwise 1 to ``+passes`` passes, and
+0 to 20 zero bit-planes. Each pass adds 0 to 30 bytes, or 100 to 3,000 one
+time in twenty. A pass ends a codeword segment where the style flags put the
+end: the last pass always, every pass under terminate-all, and under bypass
+pass 9 and, from pass 10 on, every refinement and cleanup pass. Hull points
+are chosen at random with falling slopes. The code bytes are random, with
+every third byte 0xFF in one block of four, and keep the lane's rules: no
+0xFF is followed by a byte above 0x8F, and no pass ends on 0xFF. The pass
+table is written in the layout of section 9 of the encoder specification.
+
+3.3 Budgets
+-----------
+
+With ``+budgets=1`` the lossless size of the tile is found first, and the
+cumulative budgets are made from it in one of the kinds below, chosen at
+random or by ``+budget_kind``. Budgets are then raised where needed so that
+they never fall from one layer to the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Kind
+     - Budgets
+   * - 0
+     - First budget of 1 to 6 bytes, below the tile's headers, later ones
+       loose
+   * - 1
+     - Loose, with the last layer's budget above the lossless size
+   * - 2
+     - Tight, every layer between 85% and 100% of the lossless size
+   * - 3
+     - Close pairs: a first budget of 10% to 70%, each later one above the
+       one before by up to twice the empty-packet bytes of a layer plus four
+   * - 4 to 9
+     - Loose: rising shares of the lossless size, some layers without a
+       budget, the last layer with one half of the time
+
+3.4 Directed Tiles
+------------------
+
+The directed tiles of ``+directed`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Value
+     - Tile
+   * - 1
+     - One 4 x 4 block of ``+passes`` passes of 1 to 3 bytes and no zero
+       bit-plane. With 148 passes the header starts with 0xFF and the next
+       byte with a stuffed zero bit.
+   * - 2
+     - One block with one pass of 2,047 bytes. The header is EF F7 FF
+       followed by 0x00.
+   * - 3
+     - A 1,024 x 1,024 tile of 4,096 blocks of 16 x 16 and 5,461 tag-tree
+       nodes.
+   * - 4
+     - Two blocks in one precinct, whose header bits are chosen so that the
+       first block's codes end on bit 24, which completes the byte 0xFF.
+       The second block's codes start behind the stuffed bit. The header
+       starts E1 BE FF 6A.
+   * - 5
+     - One block under terminate-all with segments of 5, 200, 3, 1,000, 2
+       and 40 bytes over three layers, so Lblock grows from 3 to 8 and then
+       to 10 in contributions of several segments.
+   * - 6
+     - One block of ``+passes`` passes under terminate-all, each its own
+       segment. With 148 passes, the most that the specification allows,
+       the contribution carries 148 lengths.
+   * - 7
+     - Random geometry, three layers, SOP and EPH, and no pass in any
+       block. Every packet is SOP, 0x00 and EPH.
+   * - 8
+     - A 96 x 48 tile of 18 blocks in 18 precincts with SOP and EPH, so an
+       empty packet holds 9 bytes, and budgets of 10,000 and 10,100 bytes.
+       The first layer's effective budget is 9,938 bytes.
+
+4. Checks
+=========
+
+Every check stops the test at its first failure with a ``TEST FAILED``
+line. The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Allocation
+     - Every-pass flag and threshold of every searched layer equal the
+       model's, and the impossible-budget flag of the completion and the
+       allocation equal the model's
+   * - Dry run
+     - Tile-part count and the packet bytes of every tile-part equal the
+       model's
+   * - Packets
+     - Every byte equals the model's, in order, and every tile-part starts
+       where the model's does
+   * - Markers
+     - No 0xFF is followed by a byte above 0x8F except SOP and EPH, and no
+       tile-part ends on 0xFF
+   * - Budgets
+     - The model's allocation holds every budget unless the budget is
+       impossible
+   * - 97% rule
+     - With ``+fill_check=1``, every budgeted layer whose lossless size is
+       larger reaches 97% of its budget. Layers whose effective budget is
+       below 97% of the budget, and layers before the last in which every
+       block's next pass ends a segment, are counted apart and do not fail
+       the test (section 10.1 of the encoder specification).
+   * - Directed tiles
+     - The header bytes, Lblock, packet shapes and layer sizes given in
+       section 3.4
+   * - Read port
+     - ``ARADDR`` 16-byte aligned, at most 16 beats, no burst across 4 KB,
+       ``RREADY`` never low with read data
+   * - Watchdog
+     - The test fails after ``+limit`` clocks
+
+5. Plusargs
+===========
+
+The plusargs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Plusarg
+     - Default
+     - Meaning
+   * - ``+seed=N``
+     - 1
+     - Seed of every generator
+   * - ``+tiles=N``
+     - 4
+     - Tiles run
+   * - ``+chain=0``
+     - 1
+     - ``hd_t2`` alone, with random thresholds and every-pass flags
+   * - ``+passes=N``
+     - 40
+     - Largest pass count of a block
+   * - ``+comps=N``, ``+style=N``, ``+prog=N``, ``+sop=N``, ``+eph=N``,
+       ``+tp=N``
+     - random
+     - Fixed component count, style flags, progression, SOP, EPH and
+       tile-part split
+   * - ``+budgets=1``, ``+budget_kind=N``
+     - 0, random
+     - Budgeted layers and their kind (section 3.3)
+   * - ``+fill=0``
+     - 1
+     - Model allocation without the fill steps, for a rate stage that has
+       none yet
+   * - ``+fill_check=1``
+     - 0
+     - Fail on a layer below 97% of its budget
+   * - ``+directed=N``
+     - 0
+     - Directed tile of section 3.4
+   * - ``+stall=P``, ``+latency=N``
+     - 30, 20
+     - Percent of stalled clocks on every channel, largest read latency
+   * - ``+reset_tile=N``, ``+reset_delay=N``
+     - none, 3000
+     - Reset in the middle of tile N after the given clocks, then the tile
+       again
+   * - ``+model_only=1``
+     - 0
+     - Model and checks of section 4 that need no RTL, without the units
+   * - ``+limit=N``
+     - 4,000,000
+     - Watchdog in clocks
+
+6. Tests
+========
+
+The tests of ``tests.list`` are listed below. They run with
+``make test T=t2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Content
+   * - ``t2_chain_*``, ``t2_position_s9``
+     - Dry run then real run over random tiles, every order, SOP, EPH,
+       tile-part split and unaligned origins
+   * - ``t2_direct_*``
+     - ``hd_t2`` alone with random thresholds and every-pass flags, so
+       blocks enter in later layers and segments span layers
+   * - ``t2_stuff_first_s6``, ``t2_stuff_last_s7``
+     - Directed tiles 1 and 2
+   * - ``t2_reset_*``
+     - Reset during the rate stage, during a body and in the first clock
+       of a tile, then the tile again
+   * - ``t2_full_tile_s13``
+     - Directed tile 3
+   * - ``t2_budget_s15``, ``t2_budget_stall_s16``,
+       ``t2_budget_impossible_s17``, ``t2_budget_reset_s19``,
+       ``t2_four_comps_budget_s22``
+     - Budgeted tiles with ``+fill=0``: thresholds, flags, every budget and
+       every byte against the model without fill steps
+   * - ``t2_four_comps_*``
+     - Four components
+   * - ``t2_budget_fill_s18``, ``t2_budget_loose_s23`` to
+       ``t2_budget_prog_s31``
+     - Budgeted tiles with both fill steps and the 97% rule: random, loose,
+       tight, close pairs, last budget above the lossless size, a first
+       budget below the headers with SOP and EPH, random style flags,
+       terminate-all, bypass, and every order with SOP and EPH
+   * - ``t2_budget_pair_s32``
+     - Directed tile 8
+   * - ``t2_ff_boundary_s33``
+     - Directed tile 4
+   * - ``t2_lblock_termall_s34``, ``t2_lblock_termall_chain_s35``
+     - Directed tile 5, with testbench thresholds and through the chain
+   * - ``t2_max_passes_termall_s36``
+     - Directed tile 6 with 148 passes
+   * - ``t2_empty_packets_s37``
+     - Directed tile 7
+   * - ``t2_styles_s38``
+     - Random style flags and up to 60 passes through the chain
+
+7. Results
+==========
+
+The tests below were built with the flags of ``scripts/run_tests.py`` from
+the working tree of this revision, in which ``hd_rate`` has no fill steps
+yet, and each test line was run on its own. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Tests
+     - Result
+     - Note
+   * - ``t2_chain_s1`` to ``t2_direct_long_s14``, ``t2_four_comps_s20``,
+       ``t2_four_comps_direct_s21``, ``t2_styles_s38``
+     - pass
+     - Fourteen lines, resets and directed tiles 1 to 3 included
+   * - ``t2_budget_s15``, ``t2_budget_stall_s16``,
+       ``t2_budget_impossible_s17``, ``t2_budget_reset_s19``,
+       ``t2_four_comps_budget_s22``
+     - pass
+     - With ``+fill=0``
+   * - ``t2_ff_boundary_s33`` to ``t2_empty_packets_s37``
+     - pass
+     - Directed tiles 4 to 7
+   * - ``t2_budget_fill_s18``
+     - fail
+     - Tile-part sizes of the dry run differ from the model's (7 bytes
+       against 1,907 in tile 0), because ``hd_rate`` has no fill steps
+   * - ``t2_budget_small_s27``, ``t2_budget_pair_s32``
+     - fail
+     - The same cause (5,644 bytes against 7,097, and 10,084 against
+       10,086)
+
+``t2_budget_loose_s23`` to ``t2_budget_styles_s28`` and
+``t2_budget_termall_s29`` to ``t2_budget_prog_s31`` were not run, because
+they fail on the same cause until ``hd_rate`` has the fill steps.
+
+The model's side of the budget checks was also run without the units
+(``+model_only=1``) on 60 random budgeted tiles (seed 101) and 40 under
+terminate-all (seed 102). No layer exceeded its budget. Of 120 layers whose
+lossless size was larger than the budget, 4 stayed below 97%, and of 80
+under terminate-all, 3. In all seven every block's next pass ends a segment
+and is larger than the room left, the third case of section 10.1 of the
+encoder specification. The lowest was layer 0 of tile 12 of seed 101, with
+118 of 729 bytes and a lossless size of 4,807 bytes.
+
+8. Not Checked
+==============
+
+The testbench does not compare each real packet header with its dry-run
+size, because that needs signals inside the units; the bound checkers
+compare the tile-part sizes. In ``hd_t2``-alone runs no fill choice is sent
+with the allocation. The rate stage's run time is not measured.
