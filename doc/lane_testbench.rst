@@ -53,6 +53,9 @@ The files of the testbench are listed below.
    * - ``lane_tb_probe.svh``
      - MQ replay, derived from the model's MQ class, that finds a carry into
        0xFF at a termination
+   * - ``lane_tb_ends.svh``
+     - MQ and raw replay, derived from the model's MQ class, that sorts
+       pass and segment ends on 0xFF (section 3.5)
    * - ``lane_tb_axi.svh``
      - AXI write slave with a sparse byte memory, random ``AWREADY``,
        ``WREADY`` and response latency, and long ``AWREADY`` stalls
@@ -97,7 +100,8 @@ The block parameters are drawn as listed below.
      - A random rectangle of the block flagged, s from Mb to min(31, 50 - Mb)
        with Mb at most 25, so every background magnitude is below 2^s
    * - Style
-     - Default (0) unless the test selects one flag or a random combination
+     - Default (0) unless the test selects one flag, a random combination,
+       or all 64 combinations in block order
    * - Code area
      - The bound of the encoder specification for the block's size and
        planes, or a random multiple of 16 below a third of it when a small
@@ -119,7 +123,60 @@ followed by random blocks. Seed 7 finds one after 194 blocks (a 3 x 5 LH
 block, Mb 5, terminate-all) in under a second. A search that
 finds nothing within ``+carry_tries`` blocks fails the test.
 
-3.3 AXI slave
+3.3 ROI at the Largest Shift
+----------------------------
+
+In ``roi_max`` mode even blocks are full-scale noise with Mb 19 to 25, the
+whole block flagged as ROI, and s = min(31, 50 - Mb), so Mb + s reaches 50
+and the block codes up to 148 passes. Every fourth block is 64 x 64. Odd
+blocks are all zero, with no one bit and no pass.
+
+3.4 Large Block Under a Long Stall
+----------------------------------
+
+In ``t4`` mode every sixth block is a 64 x 64 noise block with Mb 8 to 14,
+and the blocks between are 4 x 4 to 8 x 8. When ``mq_active`` has counted
+90% of a large block's pairs, the slave holds ``AWREADY`` low for 3,000 to
+6,000 clocks, so the large block's last code bytes and its pass table wait
+while the small blocks behind it are filled, started and coded. The lane
+may hold two blocks at once, and completions must come in start order.
+
+3.5 Pass and Segment Ends on 0xFF
+---------------------------------
+
+In ``ff`` mode small noisy blocks (1 to 16 samples a side) are coded by the
+model and their symbol streams replayed through ``lane_tb_ends`` until every
+kind of end chosen by ``+ff_kinds`` has turned up. The first block of each
+kind is sent to the lane, in kind order, followed by random blocks. Bypass
+is forced for the raw kinds, predictable termination is forced or barred as
+the kind needs, and the other flags are random. A kind that has not turned
+up after ``+ff_tries`` blocks fails the test. The kinds are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - End
+   * - 0
+     - MQ pass inside a segment whose N_p + 3 lands on 0xFF, so its length
+       is cut by one
+   * - 1
+     - MQ pass inside a segment that ends with 0xFF in byte B
+   * - 2
+     - FLUSH whose last byte 0xFF is dropped
+   * - 3
+     - Predictable termination that leaves 0xFF in byte B
+   * - 4
+     - Raw pass inside a segment that ends on a completed 0xFF
+   * - 5
+     - Raw segment ending on a completed 0xFF
+   * - 6
+     - Raw segment ending on a completed 0xFF, predictable termination
+   * - 7
+     - Raw pass inside a segment whose N_p + 3 lands on 0xFF
+
+3.6 AXI slave
 -------------
 
 The slave accepts ``AW`` and ``W`` independently with the percentages given
@@ -128,7 +185,7 @@ by ``+aw_ready`` and ``+w_ready``, returns each response after 1 to
 With ``+long_stall=N`` it starts, with a chance of N in 1,000 each clock, an
 ``AWREADY``-low stall of 1,000 to 4,000 clocks.
 
-3.4 Flush and reset
+3.7 Flush and reset
 -------------------
 
 With ``+flush_every=N`` every Nth block is abandoned at a random clock of its
@@ -172,18 +229,23 @@ terminating passes marked ``t``. The checks are listed below.
      - Every strobed byte lies in the code or table region of the block in
        flight or of an abandoned block
    * - Completion order
-     - ``done_valid`` is taken only when every burst has its response and no
-       address is pending; ``done`` stays valid and stable until taken
+     - ``done_valid`` is taken only when every burst of the block has its
+       response and no address of the block is pending, and ``done`` stays
+       valid and stable until taken
    * - Responses
      - ``BREADY`` is high whenever ``BVALID`` is
    * - Activity
      - ``busy`` is high while a block is assigned and low otherwise, and
        ``mq_active`` is low with no block, allowing two clocks at each
        handshake and none of the checks from a flush to the next start
+   * - Start
+     - The lane holds at most two blocks, and completions come in start
+       order
    * - Pair count
-     - ``mq_active`` is high in exactly as many clocks of a block as the
-       model has context-decision pairs, checked on blocks with no raw pass
-       and no area stop
+     - ``mq_active`` is high in exactly as many clocks as the model has
+       context-decision pairs, counted from a start on an empty lane to the
+       completion that empties it, where no block of that stretch has a raw
+       pass or an area stop
    * - Fill
      - ``idle`` stays high through the fill
    * - Flush
@@ -217,11 +279,15 @@ The plusargs are listed below.
      - random
      - ``random``, ``sweep`` (every shape, Mb, band and data kind in turn),
        ``data`` (full-size blocks of each kind first), ``mb`` (Mb 1 to 30 in
-       turn) or ``carry``
+       turn), ``carry``, ``roi_max``, ``t4`` or ``ff``
    * - ``+style=N``
      - 0
-     - Style flags, or -1 for a random combination masked by
-       ``+style_mask``
+     - Style flags, -1 for a random combination or -2 for combination
+       n mod 64 in block n, masked by ``+style_mask``
+   * - ``+ff_kinds=M``, ``+ff_tries=N``
+     - 255, 40,000
+     - Kinds of end searched in ``ff`` mode, as a bit mask, and the blocks
+       tried
    * - ``+roi=P``, ``+small_area=P``
      - 0
      - Percent of blocks with ROI, or with a small code area
@@ -289,14 +355,38 @@ The tests of ``tests.list`` are listed below. They run with
      - Every block with a small area, default style
    * - ``lane_tb_area_mix_s35``
      - Every block with a small area, random flags without bypass
+   * - ``lane_tb_area_bypass_s61``, ``lane_tb_raw_ff_s62``
+     - Every block with a small area, bypass, and bypass with predictable
+       termination
+   * - ``lane_tb_style_all_s29``
+     - Every shape of section 3.1 with the 64 style combinations in turn
+   * - ``lane_tb_style_all_s30``
+     - 128 random blocks, the 64 style combinations twice
+   * - ``lane_tb_roi_max_s31``, ``lane_tb_roi_max_mix_s32``
+     - ROI at the largest shift next to all-zero blocks (section 3.3),
+       default style and random flags
+   * - ``lane_tb_t4_s33``, ``lane_tb_t4_mix_s34``
+     - Small blocks behind a large one under a long port B stall (section
+       3.4), default style and random flags
+   * - ``lane_tb_ff_mq_s63``
+     - MQ ends on 0xFF, kinds 0 to 3 of section 3.5
+   * - ``lane_tb_ff_raw_s64``
+     - Raw ends on 0xFF, kinds 5 and 7
+   * - ``lane_tb_ff_raw_open_s65``
+     - Kind 4, an open raw pass ending on a completed 0xFF
+   * - ``lane_tb_ff_raw_pterm_s67``
+     - Kind 6, a raw segment ending on a completed 0xFF under predictable
+       termination
+   * - ``lane_tb_carry_s66``
+     - A second carry search of section 3.2
 
 7. Results
 ==========
 
-The suite was run with ``python3 scripts/run_tests.py --only lane_tb`` on the
-RTL and model present at the time of writing. With four tests running at
-once the longest test took under 15 s and the whole list, build included,
-under 100 s. The results are listed below.
+The tests below were built with the flags of ``scripts/run_tests.py`` from
+the committed RTL of the lane, without the lane changes then in progress in
+the working tree, and each test line was run on its own. The results are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -305,64 +395,55 @@ under 100 s. The results are listed below.
    * - Tests
      - Result
      - Note
-   * - ``lane_tb_sweep_s1``, ``lane_tb_rand_s2``, ``lane_tb_rand_s3``,
-       ``lane_tb_data_s4``, ``lane_tb_mb_s5``
+   * - ``lane_tb_sweep_s1``, ``lane_tb_style_all_s29``,
+       ``lane_tb_style_all_s30``
      - pass
-     - Default style, 197 blocks
-   * - ``lane_tb_roi_s6``, ``lane_tb_carry_s7``, ``lane_tb_stall_s8``,
-       ``lane_tb_flush_s9``, ``lane_tb_reset_s10``, ``lane_tb_area_s11``
+     - Every shape and all 64 style combinations, 237 blocks
+   * - ``lane_tb_roi_max_s31``, ``lane_tb_roi_max_mix_s32``
      - pass
-     - Default style
-   * - ``lane_tb_ctxreset_s22``, ``lane_tb_termall_s23``,
-       ``lane_tb_vcausal_s24``, ``lane_tb_pterm_s25``,
-       ``lane_tb_segsym_s26``, ``lane_tb_style_nobyp_s28``
+     - 16 blocks each, 1,184 passes each, up to 148 passes a block
+   * - ``lane_tb_t4_s33``, ``lane_tb_t4_mix_s34``
      - pass
-     -
-   * - ``lane_tb_bypass_s21``
+     - Five stalls of 3,000 to 6,000 clocks each. The lane of this RTL
+       holds one block at a time, so the small blocks waited for the large
+       one to complete.
+   * - ``lane_tb_ff_mq_s63``, ``lane_tb_ff_raw_s64``, ``lane_tb_carry_s66``
+     - pass
+     - End kinds 0 to 3, 5 and 7 of section 3.5, and a carry into 0xFF
+   * - ``lane_tb_ff_raw_open_s65``
      - fail
-     - Code byte 21: raw-segment padding differs (section 7.1)
-   * - ``lane_tb_style_mix_s27``
+     - Kind 4, the fault of ``lane_tb_raw_ff_s62`` (section 7.1)
+   * - ``lane_tb_ff_raw_pterm_s67``
      - fail
-     - Pass 10 length 197 against 195: raw pass lengths differ
-       (section 7.1)
-   * - ``lane_tb_area_tiny_s45``, ``lane_tb_area_mix_s35``
-     - fail
-     - Pass count after an area stop differs (section 7.1)
+     - Kind 6 (section 7.1)
 
-Further seeds were run outside the list: 480 random blocks, 320 blocks with
-flush and reset, 360 sweep blocks in random fill order, 160 blocks under long
-stalls with ``AWREADY`` at 20% and 400-clock responses, and four carry
-searches. All passed except the small-area cases of section 7.1. In the stall
-test the MQ coder took pairs in about half of the clocks of the long stalls,
-so coding goes on while the writer waits.
+The other lines of the list were not run for this revision of the document.
+The lane of the working tree, being reworked at the time to hold two
+blocks, passed ``lane_tb_sweep_s1``, ``lane_tb_t4_s33`` and
+``lane_tb_ff_mq_s63``.
 
 7.1 Known issues
 ----------------
 
-The failing tests stay in the list. Each failure is a disagreement between
-the lane and the model on a rule that the encoder specification leaves open,
-listed below.
+The failing tests stay in the list. They are listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
-   * - Rule
-     - Disagreement
-   * - Raw-segment padding
-     - Without predictable termination the model pads the last raw byte with
-       zeros and the lane with 0, 1, 0, ... (seed 21, block 0, byte 21:
-       0x00 expected, 0x05 seen)
-   * - Raw pass lengths
-     - For a raw pass that does not end a segment the model takes the bytes
-       that hold a bit of the pass, and the lane the emitted byte count plus
-       three, capped by the segment end (seed 27, block 0, pass 10: 195
-       expected, 197 seen)
-   * - Area stop
-     - On a small code area the lane keeps fewer passes than the model,
-       which keeps the most passes whose terminated length fits the area
-       (seed 45, block 7, area 144: 50 passes of 144 bytes expected, 47 of
-       135 seen)
+   * - Test
+     - Failure
+   * - ``lane_tb_raw_ff_s62``, ``lane_tb_ff_raw_open_s65``
+     - The lane leaves a completed 0xFF out of N_p of a raw pass that does
+       not end a segment, so the pass length is one byte short (seed 65,
+       block 0, 12 x 12, Mb 9, style 0x29: pass 13 length 123 expected,
+       122 seen).
+   * - ``lane_tb_ff_raw_pterm_s67``
+     - Where a raw segment under predictable termination ends just after a
+       completed 0xFF, the lane keeps the 0xFF and adds a padded byte, and
+       the encoder specification (section 7) drops the 0xFF (seed 67,
+       block 0, 14 x 4 LH, Mb 14, style 0x11: final length 109 expected,
+       111 seen).
 
 7.2 Not run
 -----------

@@ -11,6 +11,8 @@ rtl/lib/hd_ram_2p.sv
 rtl/coding/hd_dist_tables_pkg.sv
 rtl/coding/hd_bpc_pkg.sv
 rtl/coding/hd_bpc_column.sv
+rtl/coding/hd_bpc_skip.sv
+rtl/coding/hd_bpc_emit.sv
 rtl/coding/hd_bpc_pass.sv
 rtl/coding/hd_bpc.sv
 rtl/coding/hd_mq_pkg.sv
@@ -29,6 +31,7 @@ rtl/chk/hd_mq_bind.sv
 rtl/chk/hd_rdhull_chk.sv
 rtl/chk/hd_rdhull_bind.sv
 rtl/chk/hd_lane_wr_chk.sv
+rtl/chk/hd_lane_chk.sv
 rtl/chk/hd_lane_bind.sv
 dv/model/hd_model_pkg.sv
 dv/unit/lane_tb/lane_tb_sys_if.sv

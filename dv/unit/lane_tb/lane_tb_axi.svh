@@ -25,6 +25,10 @@ class lane_tb_axi;
   lane_tb_beat_t       w_queue            [$];
   longint              b_due              [$];
 
+  // block of each burst, from its address, until its response
+  lane_tb_case         aw_owner           [$];
+  lane_tb_case         b_owner            [$];
+
   // settings
   int                  aw_percent;
   int                  w_percent;
@@ -69,6 +73,8 @@ class lane_tb_axi;
     aw_queue.delete();
     w_queue.delete();
     b_due.delete();
+    aw_owner.delete();
+    b_owner.delete();
     cycle = 0;
     stall_left = 0;
     bvalid = 0;
@@ -123,6 +129,7 @@ class lane_tb_axi;
     if (axi.bvalid && !axi.bready) fail("BREADY low while BVALID is high");
     if (axi.bvalid && axi.bready) begin
       void'(b_due.pop_front());
+      void'(b_owner.pop_front());
       bvalid = 0;
       outstanding--;
     end
@@ -136,6 +143,7 @@ class lane_tb_axi;
       if ((burst.addr & 32'hFFF) + 16 * (burst.len + 1) > 4096)
         fail($sformatf("burst at 0x%08h of %0d beats crosses 4 KB", burst.addr, burst.len + 1));
       aw_queue.push_back(burst);
+      aw_owner.push_back(owner_of(burst.addr));
       outstanding++;
       bursts++;
     end
@@ -163,6 +171,7 @@ class lane_tb_axi;
       aw_queue[0].beat++;
       if (aw_queue[0].beat > aw_queue[0].len) begin
         void'(aw_queue.pop_front());
+        b_owner.push_back(aw_owner.pop_front());
         b_due.push_back(cycle + rng.range(1, b_latency_max));
       end
     end
@@ -183,6 +192,20 @@ class lane_tb_axi;
 
   function void fail(string message);
     if (error == "") error = message;
+  endfunction
+
+  function lane_tb_case owner_of(int unsigned addr);
+    foreach (owners[k]) if (owners[k].holds(addr)) return owners[k];
+    return null;
+  endfunction
+
+  // bursts of one block still waiting for their data or their response
+  function int open_for(lane_tb_case item);
+    int count;
+    count = 0;
+    foreach (aw_owner[i]) if (aw_owner[i] == item) count++;
+    foreach (b_owner[i]) if (b_owner[i] == item) count++;
+    return count;
   endfunction
 
   // bursts with an address or data still to finish, or a response to return

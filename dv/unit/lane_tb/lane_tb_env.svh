@@ -36,9 +36,10 @@ class lane_tb_env;
   bit                    fill_driven;
   int                    issued;
 
-  // block ownership
-  lane_tb_case           in_flight;
-  lane_tb_case           abandoned;
+  // block ownership, oldest first; a lane may hold a second block while
+  // the first one's writes finish
+  lane_tb_case           flight           [$];
+  lane_tb_case           abandoned        [$];
   int                    grace;
   bit                    kill_window;
 
@@ -67,7 +68,11 @@ class lane_tb_env;
   longint                busy_cycles;
   longint                mq_cycles;
   int                    block_pairs;
+  int                    epoch_pairs;
+  bit                    epoch_checkable;
   longint                stall_mq_cycles;
+  int                    stall_at_pairs;
+  int                    end_stalls;
 
   function new(virtual lane_tb_sys_if sys_in, virtual hd_lane_if ctl_in,
                virtual hd_axi_wr_if axi_in, longint unsigned seed);
@@ -127,7 +132,7 @@ class lane_tb_env;
   endtask
 
   function bit finished();
-    return issued == blocks && drv_state == DRV_WAIT && filling == null && in_flight == null &&
+    return issued == blocks && drv_state == DRV_WAIT && filling == null && flight.size() == 0 &&
         kill_left == 0 && in_reset == 0 && slave.quiet() && !axi.awvalid;
   endfunction
 
@@ -156,7 +161,8 @@ class lane_tb_env;
       end
     end else if (kill_countdown > 0) begin
       kill_countdown--;
-      if (kill_countdown == 0 && in_flight != null && in_flight == kill_target && !ctl.done_valid)
+      if (kill_countdown == 0 && flight.size() > 0 && flight[flight.size()-1] == kill_target &&
+          !ctl.done_valid)
         start_kill();
     end
     in_reset = !sys.rst_n;
@@ -177,7 +183,9 @@ class lane_tb_env;
     ctl.start_valid = 1'b0;
     if (drv_state == DRV_WAIT && filling == null && issued < blocks && !waiting_for_kill()) begin
       filling = gen.next_case();
-      if (filling == null) fail("no block found with a carry into 0xFF at termination");
+      if (filling == null)
+        fail((gen.search_error != "") ? gen.search_error :
+                                        "no block found with a carry into 0xFF at termination");
       slave.owners.push_back(filling);
       beat  = 0;
       order = new[filling.beats()];
@@ -210,11 +218,12 @@ class lane_tb_env;
   // The next block is held back while a flush target is in flight, so the
   // flush lands on a block in mid-coding and never on a half-filled buffer.
   function bit waiting_for_kill();
-    return in_flight != null && in_flight.flush_target && !in_flight.abandoned;
+    foreach (flight[i]) if (flight[i].flush_target && !flight[i].abandoned) return 1;
+    return 0;
   endfunction
 
   function void start_kill();
-    kill_by_reset = reset_every > 0 && (in_flight.number % reset_every == 0);
+    kill_by_reset = reset_every > 0 && (kill_target.number % reset_every == 0);
     kill_left = kill_by_reset ? rng.range(1, 6) : rng.range(1, 16);
     if (kill_by_reset) begin
       sys.rst_n = 1'b0;
@@ -224,9 +233,12 @@ class lane_tb_env;
       sys.flush = 1'b1;
       flushed++;
     end
-    in_flight.abandoned = 1;
-    abandoned = in_flight;
-    in_flight = null;
+    abandoned.delete();
+    foreach (flight[i]) begin
+      flight[i].abandoned = 1;
+      abandoned.push_back(flight[i]);
+    end
+    flight.delete();
     kill_window = 1;
     kill_cycle = cycle;
     done_held = 0;
@@ -273,8 +285,8 @@ class lane_tb_env;
   endfunction
 
   function string context_text(string message);
-    if (in_flight != null) return {message, " during ", in_flight.describe()};
-    if (abandoned != null) return {message, " after abandoning ", abandoned.describe()};
+    if (flight.size() > 0) return {message, " during ", flight[0].describe()};
+    if (abandoned.size() > 0) return {message, " after abandoning ", abandoned[0].describe()};
     return message;
   endfunction
 
@@ -293,10 +305,19 @@ class lane_tb_env;
     if (ctl.mq_active) mq_cycles++;
     if (ctl.mq_active) block_pairs++;
     if (ctl.mq_active && slave.long_stall_active()) stall_mq_cycles++;
+
+    // port B stall as a large block nears its end (design review T4)
+    if (stall_at_pairs > 0 && block_pairs >= stall_at_pairs) begin
+      slave.stall_left = rng.range(3000, 6000);
+      slave.long_stalls++;
+      end_stalls++;
+      stall_at_pairs = 0;
+    end
+
     if (kill_window || grace > 0) return;
-    if (in_flight != null && !ctl.busy) fail(context_text("busy low while a block is assigned"));
-    if (in_flight == null && ctl.busy) fail("busy high with no block assigned");
-    if (in_flight == null && ctl.mq_active) fail("mq_active high with no block assigned");
+    if (flight.size() > 0 && !ctl.busy) fail(context_text("busy low while a block is assigned"));
+    if (flight.size() == 0 && ctl.busy) fail("busy high with no block assigned");
+    if (flight.size() == 0 && ctl.mq_active) fail("mq_active high with no block assigned");
   endfunction
 
   function void check_fill();
@@ -309,20 +330,26 @@ class lane_tb_env;
 
   function void check_start();
     if (drv_state != DRV_START || !ctl.start_valid || !ctl.start_ready) return;
-    if (in_flight != null) fail(context_text("start taken while a block owns the lane"));
-    in_flight = filling;
+    if (flight.size() >= 2) fail(context_text("start taken while two blocks own the lane"));
+    if (flight.size() == 0) begin
+      block_pairs = 0;
+      epoch_pairs = 0;
+      epoch_checkable = 1;
+    end
+    flight.push_back(filling);
+    kill_target = filling;
     filling   = null;
     drv_state = DRV_WAIT;
     issued++;
     grace = 2;
     kill_window = 0;
     last_progress = cycle;
-    kill_target = in_flight;
-    block_pairs = 0;
-    if (in_flight.flush_target)
+    if (kill_target.flush_target)
       kill_countdown = rng.range(
-          1, (in_flight.expected.syms.size() / 2 > 2) ? in_flight.expected.syms.size() / 2 : 2
+          1, (kill_target.expected.syms.size() / 2 > 2) ? kill_target.expected.syms.size() / 2 : 2
       );
+    if (gen.mode == "t4" && int'(kill_target.blk.width) * int'(kill_target.blk.height) >= 1024)
+      stall_at_pairs = block_pairs + pair_count(kill_target) * 9 / 10;
   endfunction
 
   // While flush is high the writer may finish an offered address but must
@@ -353,28 +380,28 @@ class lane_tb_env;
     if (!(ctl.done_valid && ctl.done_ready)) return;
 
     // a completion in the clock the flush arrives is still a valid one
-    item = in_flight;
-    if (item == null && abandoned != null && cycle - kill_cycle <= 1) begin
-      item = abandoned;
+    item = (flight.size() > 0) ? flight[0] : null;
+    if (item == null && abandoned.size() > 0 && cycle - kill_cycle <= 1) begin
+      item = abandoned[0];
       late_done++;
     end
     if (item == null) fail("done with no block assigned");
-    if (!slave.quiet() || axi.awvalid)
+    if (slave.open_for(item) > 0 || (axi.awvalid && item.holds(axi.awaddr)))
       fail($sformatf(
            "done before the last write response (%0d bursts open) in %s",
-           slave.outstanding + (axi.awvalid ? 1 : 0),
+           slave.open_for(item) + ((axi.awvalid && item.holds(axi.awaddr)) ? 1 : 0),
            item.describe()
            ));
 
     message = compare(item, ctl.done);
-    if (message == "" && item == in_flight) message = check_pairs(item);
+    if (message == "" && flight.size() > 0 && item == flight[0]) message = check_pairs(item);
     if (message != "") begin
       dump_lengths(item, ctl.done);
       fail({item.describe(), ": ", message});
     end
 
-    if (item == in_flight) in_flight = null;
-    else abandoned = null;
+    if (flight.size() > 0 && item == flight[0]) void'(flight.pop_front());
+    else void'(abandoned.pop_front());
     foreach (slave.owners[k]) begin
       if (slave.owners[k] == item) begin
         slave.owners.delete(k);
@@ -493,19 +520,25 @@ class lane_tb_env;
     return "";
   endfunction
 
-  // mq_active counts context-decision pairs. Raw bits and the symbols that
-  // follow an area stop are not pairs of the model, so those blocks are left out.
-  function string check_pairs(lane_tb_case item);
+  function int pair_count(lane_tb_case item);
     int pairs;
     pairs = 0;
-    foreach (item.expected.syms[i]) begin
-      if (item.expected.syms[i].op == SYM_RAW) return "";
-      if (item.expected.syms[i].op == SYM_CX) pairs++;
-    end
-    if (item.expected.area_overflow) return "";
-    if (block_pairs != pairs)
+    foreach (item.expected.syms[i]) if (item.expected.syms[i].op == SYM_CX) pairs++;
+    return pairs;
+  endfunction
+
+  // mq_active counts context-decision pairs. Raw bits and the symbols that
+  // follow an area stop are not pairs of the model, so blocks with either are
+  // left out. Blocks may overlap in the lane, so the count is checked over
+  // each stretch from an empty lane to the next.
+  function string check_pairs(lane_tb_case item);
+    foreach (item.expected.syms[i]) if (item.expected.syms[i].op == SYM_RAW) epoch_checkable = 0;
+    if (item.expected.area_overflow) epoch_checkable = 0;
+    epoch_pairs += pair_count(item);
+    if (flight.size() > 1 || !epoch_checkable) return "";
+    if (block_pairs != epoch_pairs)
       return $sformatf(
-          "mq_active in %0d clocks, expected one a pair, %0d pairs", block_pairs, pairs
+          "mq_active in %0d clocks, expected one a pair, %0d pairs", block_pairs, epoch_pairs
       );
     return "";
   endfunction
@@ -563,6 +596,8 @@ class lane_tb_env;
     $display("lane_tb: %0d long AWREADY stalls over %0d cycles, mq_active in %0d of them",
              slave.long_stalls, slave.stall_cycles, stall_mq_cycles);
     if (late_done > 0) $display("lane_tb: %0d blocks completed as the flush arrived", late_done);
+    if (end_stalls > 0)
+      $display("lane_tb: %0d port B stalls started as a large block ended", end_stalls);
   endfunction
 
 endclass

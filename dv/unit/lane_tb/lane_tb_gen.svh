@@ -27,6 +27,11 @@ class lane_tb_gen;
   int          cb_max_log2;
   int          carry_tries;
   int          style_mask;
+  int          ff_kinds;
+  int          ff_tries;
+  bit          roi_full;
+  string       search_error;
+  lane_tb_case directed_cases     [$];
 
   int unsigned next_addr;
   int          shapes             [$][2];
@@ -45,6 +50,10 @@ class lane_tb_gen;
     side_max = 1 << cb_max_log2;
     carry_tries = 40000;
     style_mask = 63;
+    ff_kinds = (1 << lane_tb_ends::Kinds) - 1;
+    ff_tries = 40000;
+    roi_full = 0;
+    search_error = "";
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("style=%d", style));
     void'($value$plusargs("roi=%d", roi_percent));
@@ -53,6 +62,8 @@ class lane_tb_gen;
     void'($value$plusargs("side_max=%d", side_max));
     void'($value$plusargs("carry_tries=%d", carry_tries));
     void'($value$plusargs("style_mask=%d", style_mask));
+    void'($value$plusargs("ff_kinds=%d", ff_kinds));
+    void'($value$plusargs("ff_tries=%d", ff_tries));
     next_addr = 32'h2000_0000 + 32'(rng.below(4096) * 4096);
     made = 0;
     build_shapes();
@@ -188,6 +199,10 @@ class lane_tb_gen;
       roi_box[1] = rng.below(height);
       roi_box[2] = rng.range(roi_box[0] + 1, width);
       roi_box[3] = rng.range(roi_box[1] + 1, height);
+      if (roi_full) begin
+        shift = (50 - mb < 31) ? 50 - mb : 31;
+        roi_box = '{0, 0, width, height};
+      end
     end
     planes = mb + shift;
 
@@ -242,7 +257,9 @@ class lane_tb_gen;
     endcase
   endfunction
 
+  // -2 walks all 64 combinations in block order
   function int pick_style();
+    if (style == -2) return made % 64 & style_mask;
     return (style < 0) ? rng.below(64) & style_mask : style;
   endfunction
 
@@ -302,6 +319,36 @@ class lane_tb_gen;
             roi
         );
       end
+      "roi_max": begin
+        // full-scale ROI at the largest shift, then a block with no one bit
+        roi_full = n % 2 == 0;
+        return make(
+            (n % 4 == 0) ? side_max : pick_side(),
+            (n % 4 == 0) ? side_max : pick_side(),
+            (n % 2 == 0) ? rng.range(19, 25) : rng.range(1, 30),
+            rng.below(4),
+            (n % 2 == 0) ? KindNoise : KindZero,
+            pick_style(),
+            n % 2 == 0
+        );
+      end
+      "t4": begin
+        // one large block, then small ones, under the stall the
+        // environment starts as the large block ends
+        if (n % 6 == 0) return make(side_max, side_max, rng.range(8, 14), rng.below(4), KindNoise,
+                                    pick_style(), roi);
+        return make(
+            4 << rng.below(2), 4 << rng.below(2), rng.range(1, 12), rng.below(4), KindNoise,
+            pick_style(), roi
+        );
+      end
+      "ff": begin
+        if (n == 0 && !ff_search()) return null;
+        if (directed_cases.size() > 0) return directed_cases.pop_front();
+        return make(
+            pick_side(), pick_side(), rng.range(1, 14), rng.below(4), KindNoise, pick_style(), roi
+        );
+      end
       "carry": begin
         if (n == 0) return carry_case();
         return make(
@@ -326,6 +373,63 @@ class lane_tb_gen;
         );
       end
     endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pass and segment ends on 0xFF
+  // ---------------------------------------------------------------------------
+
+  // Small noisy blocks are coded by the model and replayed until every kind
+  // of end asked for by +ff_kinds has turned up once. The first block of
+  // each kind is kept, in kind order.
+  function bit ff_search();
+    lane_tb_ends  probe;
+    lane_tb_case  item;
+    lane_tb_case  first [lane_tb_ends::Kinds];
+    byte unsigned replayed[$];
+    int           want;
+    int           bits;
+    int           kind;
+    bit           same;
+    probe = new();
+    foreach (first[k]) first[k] = null;
+    for (int attempt = 0; attempt < ff_tries; attempt++) begin
+      want = -1;
+      for (int k = 0; k < lane_tb_ends::Kinds; k++)
+      if (ff_kinds[k] && first[k] == null && want < 0) want = k;
+      if (want < 0) break;
+      kind = want;
+      bits = rng.below(64) & style_mask;
+      if (lane_tb_ends::needs_bypass(kind)) bits |= 1 << STYLE_BYPASS;
+      if (lane_tb_ends::needs_predictable(kind)) bits |= 1 << STYLE_PTERM;
+      if (lane_tb_ends::bars_predictable(kind)) bits &= ~(1 << STYLE_PTERM);
+      made = 0;
+      item = make(rng.range(1, 16), rng.range(1, 16),
+                  lane_tb_ends::needs_bypass(kind) ? rng.range(5, 14) : rng.range(2, 12),
+                  rng.below(4), rng.chance(80) ? KindNoise : KindSparse, bits, 0);
+      probe.replay(item.expected.syms, item.blk.style[STYLE_PTERM], replayed);
+      same = replayed.size() == item.expected.data.size();
+      foreach (replayed[i]) if (same && replayed[i] != item.expected.data[i]) same = 0;
+      if (!same) continue;
+      for (int k = 0; k < lane_tb_ends::Kinds; k++) begin
+        if (!ff_kinds[k] || first[k] != null || !probe.found[k]) continue;
+        first[k] = item;
+        item.kind = $sformatf("%s, found after %0d blocks", lane_tb_ends::name(k), attempt + 1);
+        break;
+      end
+    end
+    for (int k = 0; k < lane_tb_ends::Kinds; k++) begin
+      if (!ff_kinds[k]) continue;
+      if (first[k] == null) begin
+        search_error = $sformatf("no block with an %s in %0d tries", lane_tb_ends::name(k),
+                                 ff_tries);
+        return 0;
+      end
+      first[k].number = directed_cases.size();
+      directed_cases.push_back(first[k]);
+    end
+    made = directed_cases.size();
+    return 1;
   endfunction
 
   // ---------------------------------------------------------------------------
