@@ -6,7 +6,7 @@
 
 #include <string.h>
 
-#include "hd_regs.h"
+#include "../../../sw/hd_regs.h"
 
 #ifdef __cplusplus
 extern "C" {
