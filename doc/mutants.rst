@@ -36,7 +36,10 @@ The table has the columns below.
 
 The table is committed before any run. A row leaves it only when its copy
 does not build or its line is gone. Later draws only add rows, so a mutant
-name always means the same fault.
+name always means the same fault. The names of rows that left are kept in a
+comment line of the table, and a draw numbers new rows above them, so a name
+is never reused. ``--control N`` sets how many rows of a replacement draw
+come from control logic.
 
 2. Drawing
 ==========
@@ -132,12 +135,15 @@ At most two rows may be waived, each with its reason in the table.
 4. Results
 ==========
 
-The results below come from two runs of ``python3 scripts/mutants.py run
---jobs 4`` on a clean export of the committed tree. The first ran each mutant
-against its unit's whole test folder. Each killed row's test was then set to
-the single test that failed fastest when the failing tests were timed one by
-one, and the second run used those tests. Every test of the eleven folders
-involved (116 tests) passed on the unmutated design before the runs.
+The table holds 30 rows. Six rows (M02, M07, M16, M19, M28 and the earlier
+M30) left it because their lines were rewritten in the lane and packet-stage
+changes, and a second draw added M31 to M36, two in control logic and four
+in data logic, so that the table stays half and half. Each new row first ran
+against its unit's whole test folder, and each killed row's test was then
+set to the first test of that folder that failed. The results below come
+from ``python3 scripts/mutants.py run --jobs 4`` on the working tree that
+became this revision, in which every test of the unit folders involved
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -152,11 +158,6 @@ involved (116 tests) passed on the unmutated design before the runs.
      - control
      - dwt
      - waived
-   * - M02
-     - hd_lane
-     - control
-     - lane_reset_s5
-     - killed
    * - M03
      - hd_quant
      - control
@@ -176,11 +177,6 @@ involved (116 tests) passed on the unmutated design before the runs.
      - hd_dwt
      - control
      - dwt_r1
-     - killed
-   * - M07
-     - hd_rdhull
-     - control
-     - rdhull_rand_s4
      - killed
    * - M08
      - hd_cbsched
@@ -222,11 +218,6 @@ involved (116 tests) passed on the unmutated design before the runs.
      - control
      - dwt_r1
      - killed
-   * - M16
-     - hd_t2
-     - data
-     - t2_stuff_first_s6
-     - killed
    * - M17
      - hd_t2
      - data
@@ -236,11 +227,6 @@ involved (116 tests) passed on the unmutated design before the runs.
      - hd_ctrl
      - data
      - ctrl_nodes_edge
-     - killed
-   * - M19
-     - hd_t2
-     - data
-     - t2_stuff_last_s7
      - killed
    * - M20
      - hd_ctrl
@@ -282,21 +268,41 @@ involved (116 tests) passed on the unmutated design before the runs.
      - data
      - axi_arb_rand_s2
      - killed
-   * - M28
-     - hd_quant
-     - data
-     - quant_overflow_s4
-     - killed
    * - M29
      - hd_quant
      - data
      - quant_roi_s6
      - killed
-   * - M30
-     - hd_t2
-     - data
-     - t2
+   * - M31
+     - hd_ctrl
+     - control
+     - ctrl_overlap_s14
      - waived
+   * - M32
+     - hd_ingest
+     - control
+     - ingest_rand_s1
+     - killed
+   * - M33
+     - hd_cbsched
+     - data
+     - cbsched_rand_s1
+     - killed
+   * - M34
+     - hd_ctrl
+     - data
+     - ctrl_full
+     - killed
+   * - M35
+     - hd_bpc
+     - data
+     - bpc_rand_s1
+     - killed
+   * - M36
+     - hd_ingest
+     - data
+     - ingest_rand_s1
+     - killed
 
 In total 27 mutants are killed, two are waived and one survives.
 
@@ -310,11 +316,14 @@ M18 narrows the block-count guard of the tag-tree node refusal from
 all in precincts one block high), which must be refused for its node count.
 It passes on the design and kills M18.
 
-The two waivers are equivalent mutants. M01 changes the ``last_level`` beat
-field of hd_dwt, which no module reads. M30 changes a clear of ``it_band`` in
-hd_t2_engine that ``ST_WALK_START`` repeats before every band walk. An eqy
-proof of M01 was attempted and split hd_dwt into about 8,400 partitions,
-which is far beyond the CI budget.
+The two waivers are M01 and M31. M01 changes the ``last_level`` beat field
+of hd_dwt, which no module reads. An eqy proof of M01 was attempted and split
+hd_dwt into about 8,400 partitions, which is far beyond the CI budget. M31
+counts the validation's area steps down instead of up. Only the table step
+stores a product in that phase and the slot product is read when the count
+reaches the slot step, so the mutant adds six multiplications of delay and
+changes no checked value. Validation latency is not specified, so no test
+can tell the two apart, and it is waived rather than proved.
 
 M14 makes hd_cs raise its job READY in every state but idle. The cs
 testbench offered a job only while hd_cs was idle, so the early handshake was
@@ -350,6 +359,12 @@ The runs and their wall times on this team's shared eight-core machine
    * - Second mutant run, ``--jobs 4``
      - 30 mutants, killed rows against one test, builds reused
      - 3 min
+   * - Run on this revision, ``--jobs 4``
+     - 30 mutants, new rows against their whole folders
+     - about 15 min
+   * - Rerun of M31 to M36, ``--jobs 4``
+     - six mutants against one test each
+     - about 5 min
 
 A run from a fresh clone compiles every copy, so it takes about as long as
 the first run, nearly all of it in Verilator builds. The eqy attempts on M01

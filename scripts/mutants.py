@@ -21,6 +21,7 @@ WORK = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "result", "waiver"]
 COPIED = ["rtl", "dv", "scripts", "sw"]
 TEST_TIMEOUT = 300
+LEFT_TAG = "# Left the table, line gone: "
 
 # -----------------------------------------------------------------------------
 # Units and candidate lines
@@ -191,10 +192,23 @@ def read_table():
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
-def write_table(rows):
+def read_left():
+    # Names of rows that left the table, kept so that no name is used again
+    if not TABLE.exists():
+        return []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith(LEFT_TAG):
+            return line[len(LEFT_TAG):].split()
+    return []
+
+
+def write_table(rows, left=None):
+    left = read_left() if left is None else left
     with open(TABLE, "w") as fh:
         fh.write("# Deliberate test bugs. Each row is a one-line RTL fault that is applied to a\n")
         fh.write("# copy of the design and run against its test by scripts/mutants.py.\n")
+        if left:
+            fh.write(LEFT_TAG + " ".join(left) + "\n")
         writer = csv.DictWriter(fh, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -206,13 +220,15 @@ def shuffled(items):
     return [items[int(i)] for i in out.split()]
 
 
-def draw(count):
+def draw(count, control):
     WORK.mkdir(parents=True, exist_ok=True)
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     pool = [c for c in candidate_lines() if (c[2], str(c[3])) not in taken]
-    wanted = {"control": count // 2, "data": count - count // 2}
-    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    # Replacement draws pass the control share that keeps the table half and half
+    control = count // 2 if control < 0 else min(control, count)
+    wanted = {"control": control, "data": count - control}
+    next_id = max([int(r["id"][1:]) for r in rows] + [int(n[1:]) for n in read_left()] + [0]) + 1
     for kind, need in wanted.items():
         for unit, test, rel, number, _, text in shuffled([c for c in pool if c[4] == kind]):
             if need == 0:
@@ -309,11 +325,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["draw", "run", "list"])
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=-1, help="control-logic rows of a draw")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     parser.add_argument("--jobs", type=int, default=2, choices=range(1, 5))
     opts = parser.parse_args()
     if opts.action == "draw":
-        draw(opts.count)
+        draw(opts.count, opts.control)
         return 0
     if opts.action == "list":
         for unit, test, rel, number, kind, text in candidate_lines():
