@@ -8,10 +8,11 @@ Design Review Findings
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and each finding was fixed in the plan before the
 RTL was written. A second set of cases was raised later from the plan and the
-requirements, without running anything. Both sets are listed below with the
-failing case, its severity, the fix, and the test or run that covers it. A
-test name marked (planned) does not exist yet, and its case is open until it
-runs.
+requirements, without running anything, and a third (T1 to T5) came from a
+review of the revised rate stage, lane overlap and logic budget. All are
+listed below with the failing case, its severity, the fix, and the test or
+run that covers it. A case whose fix is not built, or whose test fails or
+has not been run, is open, and the known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -175,3 +176,61 @@ runs.
      - Built. ``t2_budget_s15`` and ``t2_budget_stall_s16`` check the
        thresholds and every budget against a model; a top-level test is
        planned.
+   * - T1
+     - The 32 x 32 target tile has 4,800 to 6,000 passes, more than a
+       4,096-entry pass cache, so every bisection iteration streams from
+       DRAM. The commit sweep sat before the fill steps, and a 1,024 x
+       1,024 tile of 16 x 16 blocks needs about 1.18 million clocks of rate
+       sweeps against a 1.15 million clock period.
+     - high
+     - A pass cache of 8,192 entries, the commit sweep after the fill
+       steps, every sweep counted, and the 1,024 x 1,024 case reported
+       rather than held to the target.
+     - Not built in the RTL yet (the rate stage still sweeps pass tables
+       from DRAM). ``perf_cb32`` and ``perf_lossy`` are in ``make perf``
+       and have not been run.
+   * - T2
+     - Fill against a layer's own budget. With 18 packets of 9 empty bytes
+       and budgets of 10,000 and 10,100, layer 1 filled to about 10,000
+       leaves layer 2 at about 10,160.
+     - high
+     - Bisection and both fill steps aim at the effective budget (encoder
+       specification, section 10), which the model implements.
+     - ``t2_budget_pair_s32`` (this pair with SOP and EPH) and
+       ``t2_budget_close_s25`` against the model. Both fail until the
+       rate stage has the fill steps.
+   * - T3
+     - Under terminate-all or bypass a contribution has several codeword
+       segments, each with its own length field after one Lblock
+       increase, so a stored pass count and total length cannot give the
+       header size.
+     - high
+     - The header coder takes the segments of a contribution with their
+       lengths (packet stage datasheet, section 2), and the rate stage's
+       block state keeps three contribution slots.
+     - The header coder is built. ``t2_lblock_termall_s34``,
+       ``t2_lblock_termall_chain_s35`` and ``t2_max_passes_termall_s36``
+       pass; the three-slot block state is not built yet, and
+       ``t2_budget_termall_s29`` and ``t2_budget_bypass_s30`` fail with
+       the fill tests.
+   * - T4
+     - Overlapped blocks shared one pass-table buffer. A port B stall of
+       3,000 cycles as a 64 x 64 block ends, with an 8 x 8 block next,
+       overwrites the unwritten table or stalls the lane.
+     - high
+     - Two pass-table buffers a lane, used in turn, and a lane stall only
+       when both hold unwritten tables.
+     - Built. ``lane_tb_t4_s33`` and ``lane_tb_t4_mix_s34`` (stalls of
+       3,000 to 6,000 clocks, byte compare with the model), and
+       ``lane_smoke_s1`` to ``lane_smoke_s6`` (blocks started back to
+       back).
+   * - T5
+     - Fill step 2 cut a contribution after an 0xFF byte, whose next byte
+       (next block, next header or SOP) can exceed 0x8F.
+     - high
+     - Fill step 2 stops one byte short where the last byte would be 0xFF
+       (encoder specification, section 10).
+     - In the specification and the model. The top-level scoreboard checks
+       every packet body of every job for the rule, and the T2 testbench
+       checks the whole stream; ``t2_ff_boundary_s33`` passes. The RTL
+       fill steps are not built yet.
