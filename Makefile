@@ -10,10 +10,11 @@ BUILD       := build
 JOBS        ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-# Builds checked by lint and elab: the shipped one and the smallest tested one
-BUILDS      := default small
+# Builds checked by lint and elab: the shipped one, the smallest and a middle one
+BUILDS      := default small mid
 PARAMS_default :=
 PARAMS_small   := -GNUM_CODERS=4 -GCB_MAX_LOG2=4 -GLEVELS_MAX=1
+PARAMS_mid     := -GNUM_CODERS=8 -GCB_MAX_LOG2=5 -GLEVELS_MAX=3
 
 .PHONY: all ci lint lint-verilator lint-slang test perf elab formal mutants synth pnr tables clean
 
@@ -57,17 +58,26 @@ TEST_BUILD  ?= $(BUILD)/test
 test:
 	python3 scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(T),--only $(T))
 
-# Target-tile throughput and MQ busy figures (outside CI)
+# Target-tile throughput and MQ busy figures (outside CI): lossless with one
+# layer, 9/7 with sixteen budgeted layers, and 9/7 with 32x32 blocks
 perf:
-	python3 scripts/run_tests.py --list perf.list --timeout 3600 --build $(TEST_BUILD)
+	python3 scripts/run_tests.py --list perf.list --jobs $(JOBS) --timeout 7200 --build $(TEST_BUILD)
 	@grep -h "PERF " $(TEST_BUILD)/top/perf_*.log
+
+# Longer top-level seed lists and the middle build (outside CI)
+.PHONY: regress
+regress:
+	python3 scripts/run_tests.py --list regress.list --jobs $(JOBS) --timeout 3600 --build $(TEST_BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration and synthesis
 # -----------------------------------------------------------------------------
 
 # read_slang ties an undriven net to an undefined constant, so after the
-# undefined-mux cleanup a module-level net still tied to x is undriven.
+# undefined-mux cleanup a module-level net still tied to x is undriven. Only
+# opt_expr runs: the full opt loop folded constant flop bits a few at a time
+# for over a hundred iterations and had not ended after half an hour. A
+# lighter cleanup can only leave more x ties to report, never fewer.
 elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
@@ -76,7 +86,7 @@ elab-%:
 	@echo "yosys elab: $* build"
 	@params="$(PARAMS_$*)"; \
 	yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -f $(FILELIST) --top $(TOP) $${params//-G/-G }; \
-	  hierarchy -top $(TOP); proc; opt -mux_undef; opt_clean; check -assert; \
+	  hierarchy -top $(TOP); proc; opt_expr -mux_undef; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
 	  write_rtlil $(BUILD)/elab/$*.il" \
 	  > /dev/null || { tail -20 $(BUILD)/elab/$*.log; exit 1; }
@@ -103,7 +113,8 @@ formal-%:
 # Mutants (deliberate test bugs, applied to copies; see dv/mutants.tsv)
 # -----------------------------------------------------------------------------
 
-MUTANT_JOBS ?= 4
+# Up to four mutants at once, fewer on a machine with fewer cores
+MUTANT_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
@@ -113,7 +124,7 @@ mutants:
 # -----------------------------------------------------------------------------
 
 synth:
-	syn/synth.sh
+	syn/synth.sh $(U)
 
 # One unit through the OpenROAD flow (U=quant by default)
 pnr:

@@ -7,50 +7,58 @@ Hoddesdon-J2K Top-Level Testbench
 
 The top-level testbench drives ``hd_top`` through its flat ports only. It is
 written in plain SystemVerilog classes, runs in Verilator and takes its
-expected values from the transaction-level model ``hd_model_pkg``, never from
-the RTL. Software's view of the block is exercised through the C register
-header: descriptor words, register offsets and field extraction are built by
-C functions that use the header's macros and inline functions, called over
-DPI-C.
+expected values from the transaction-level model ``hd_model_pkg``, from
+ffmpeg and OpenJPEG, and from a double-precision NumPy model of the 9/7 path,
+never from the RTL. Software's view of the block is exercised through the C
+register header: descriptor words, register offsets and field extraction are
+built by C functions that use the header's macros and inline functions,
+called over DPI-C.
 
 The module ``tb_top`` holds the 64 MHz clock, one APB interface, two AXI
-interfaces and the encoder. A test object is chosen by ``+test=NAME`` and
-seeded by ``+seed=N``. Every random choice comes from seeded generators, so a
-test line reproduces exactly.
+interfaces and the encoder. Its parameters ``NUM_CODERS``, ``CB_MAX_LOG2``
+and ``LEVELS_MAX`` are passed to the encoder, so a build folder with a small
+wrapper module runs the same tests on another build. A test object is chosen
+by ``+test=NAME`` and seeded by ``+seed=N``. Every random choice comes from
+seeded generators, so a test line reproduces exactly.
 
 .. code-block:: text
 
      hd_tb_tests --> hd_tb_env
-                      |-- hd_tb_gen ------------> hd_tb_image (samples)
+                      |-- hd_tb_random_job (randomize) + hd_tb_gen --> hd_tb_image
                       |-- hd_tb_regs + hd_tb_apb_driver --APB--> hd_top
-                      |-- hd_tb_ref (hd_model)                    |  |
-                      |-- hd_tb_scoreboard (+ ffmpeg)          AXI A AXI B
-                      |-- hd_tb_axi_slave x2 <--------------------+  |
-                      |       \-- hd_tb_mem (sparse DRAM) <----------+
+                      |-- hd_tb_ref (hd_model), probe hd_tb_ref     |  |
+                      |-- hd_tb_scoreboard                       AXI A AXI B
+                      |     |-- ffmpeg, opj_decompress              |  |
+                      |     `-- hd_tb_recon97.py (9/7 and ICT)      |  |
+                      |-- hd_tb_axi_slave x2 <----------------------+  |
+                      |       \-- hd_tb_mem (sparse DRAM) <------------+
                       `-- hd_tb_axi_monitor x2, hd_tb_axi_chk x2
 
 2. Components
 =============
 
-The classes and modules of the testbench are listed below. All classes live
-in the package ``hd_tb_pkg``.
+The classes, modules and scripts of the testbench are listed below. All
+classes live in the package ``hd_tb_pkg``.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
-   * - Class or module
+   * - Component
      - Function
    * - ``hd_tb_job``
-     - One tile job with every descriptor field, tile bounds and source
-       addressing
+     - One tile job with every descriptor field, tile bounds, source
+       addressing and the measured lossless size through each layer
+   * - ``hd_tb_random_job``
+     - Constrained-random image: rand fields and weighted constraint
+       blocks, randomized once per image, and the per-tile coding changes,
+       ROI rectangles and budgets drawn from them
    * - ``hd_tb_image``
      - Source samples of one image, generated as a smooth field with noise,
        edges, all zero, full-scale noise or single bright pixels
    * - ``hd_tb_gen``
-     - Random components, bit depths, block sizes, levels and geometry on
-       the reference grid, image placement in DRAM and expansion of an image
-       into one job per tile
+     - Image placement in DRAM, expansion of an image into one job per
+       tile, and the random templates of the older ``random`` tests
    * - ``hd_tb_apb_driver``
      - APB4 master with random gaps and random ``pprot``
    * - ``hd_tb_regs``
@@ -59,8 +67,8 @@ in the package ``hd_tb_pkg``.
    * - ``hd_tb_mem``
      - Sparse memory of 16-byte lines shared by both ports
    * - ``hd_tb_axi_slave``
-     - AXI4 slave of one port with latency, backpressure, reordering and
-       error injection
+     - AXI4 slave of one port with latency, backpressure, reordering, held
+       responses and error injection
    * - ``hd_tb_axi_monitor``
      - Burst rules, W ordering and outstanding counts on one port
    * - ``hd_tb_axi_chk``
@@ -68,14 +76,19 @@ in the package ``hd_tb_pkg``.
        outputs in reset
    * - ``hd_tb_ref``
      - Wrapper of ``hd_model`` that copies the tile's source samples into
-       the model's memory and predicts result, flags and bytes
+       the model's memory and predicts result, flags, bytes, the exact bytes
+       through each layer and whether every pass is sent
    * - ``hd_tb_scoreboard``
-     - Status and byte comparison, and the ffmpeg round trip of every
-       reversible image
+     - Status and byte comparison, layer budgets, the 0xFF rule of packet
+       data, and the decoding of every image
    * - ``hd_tb_env``
-     - Reset, set-up, watchdog, job submission and status collection
+     - Reset, set-up, watchdog, job submission, status collection and the
+       lossless-size measurement
    * - ``hd_tb_tests``
-     - The directed and random tests
+     - The directed, corner, random and performance tests
+   * - ``hd_tb_recon97.py``
+     - Double-precision ICT and 9/7 model with the deadzone quantizer at
+       the job's step sizes, and the decoder runs of irreversible images
 
 3. Operation
 ============
@@ -98,7 +111,80 @@ oldest pending job with the same tile index, because refused descriptors can
 overtake tiles in flight. It sleeps on ``irq`` with the ``DONE`` cause
 enabled, and polls every 256 clocks as well.
 
-3.2 Checks
+3.2 Constrained random
+----------------------
+
+``hd_tb_random_job`` is randomized with ``randomize()`` once per image. Its
+rand fields are scalars and fixed arrays of four, because Verilator's solver
+mishandles size constraints. Values that need arrays of their own (precinct
+exponents, step mantissas, ROI rectangles, budgets and the coding values of
+later tiles) come from an ``hd_tb_rand`` generator seeded in
+``post_randomize`` from the rand field ``salt``. The object is seeded with
+``srandom(seed)``, so a test line gives the same images on every run.
+
+The weights of the constraint blocks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Distribution
+   * - Components
+     - 1 (30%), 2 (10%), 3 (40%), 4 (20%); MCT on 60% of images with three
+       or more components
+   * - Precision and sign
+     - 1 to 4 bits 10%, 5 to 8 30%, 9 to 12 35%, 13 to 15 15%, 16 10%;
+       signed 30%; one precision for all components unless mixed (30%)
+   * - Transform
+     - 5/3 on 60% of images; otherwise component 0 is 9/7 and the others
+       9/7 or 5/3, so ICT, 9/7 without MCT and mixed transforms occur
+   * - Step exponents
+     - eps_b = B + band gain + an image offset of -5 to 3 (coarse steps on
+       30%) + a band jitter of -1 to 1, limited by the refusal rules;
+       random mantissas
+   * - Levels, blocks, style
+     - Levels 0 (10%), 1 to 2 (40%), 3 to LEVELS_MAX (50%); xcb and ycb 2 to
+       CB_MAX_LOG2 weighted to 4 and 5, with xcb + ycb at most 12; style 0
+       on half the images and any of the 64 flag sets otherwise; guard bits
+       1 to 7 weighted to 2
+   * - Precincts
+     - Unbounded on 60% of images, otherwise 70% of resolutions get
+       exponents 0 or 1 to 6
+   * - Geometry
+     - Image sides 1 to 8 (20%), 9 to 32 (50%), up to ``+tile_max``
+       (default 48); at most ``+samples_max`` samples (default 6,144); 1, 2
+       or 3 tiles across and down weighted to one; image origin zero,
+       small and odd, or anywhere up to 300, with the tile origin anywhere
+       at or before it
+   * - Packets
+     - All five progressions; SOP and EPH 25% each; tile-part split 25%
+       (not with PCRL)
+   * - Layers and budgets
+     - 1 layer (40%), 2 to 4 (35%), 5 to 15 (15%), 16 (10%); budgets none
+       (40%), loose (10%), tight (30%), close pairs (10%) or a first budget
+       below the tile-part header (10%); the last layer open on half
+   * - ROI
+     - No rectangle on 75% of images, otherwise one to four; shift equal to
+       the largest Mb, or the deepest shift with Mb + s at most 50 and s at
+       most 31 (40%)
+   * - Later tiles
+     - Same values (70%), other coding, quantization, progression, layers,
+       SOP and EPH (20%), or other values of component 0 alone (10%), which
+       gives a tile COD above a main-header COC
+   * - Image kind
+     - Smooth 40%, edges 15%, zero 10%, full-scale noise 20%, bright pixels
+       15%; noise 0 to 64
+
+Budgets are set from the sizes of the same tiles with every budget cleared.
+A second model (the probe) runs the image's tiles in order with the budgets
+cleared and records the exact bytes through each layer. Loose budgets lie up
+to 200 bytes above these sizes. Tight budgets are sorted random fractions of
+5% to 95% of the size, plus 20 bytes. Close pairs give every second layer a
+budget at most 24 bytes above the one before. A tiny first budget of 1 to
+13 bytes lies below the 14 bytes of SOT and SOD.
+
+3.3 Checks
 ----------
 
 The scoreboard compares result and flags with the model, then reads
@@ -109,15 +195,68 @@ block), and the testbench's own parse of the marker structure. A directed
 test may override the expected result, and its flags are then checked only
 when given.
 
-When every tile of an image has completed with ``OK`` and every component is
-reversible, the tile outputs are concatenated in submission order, written
-under ``build/tb_top/<test>_s<seed>`` and decoded by ffmpeg to raw samples. Every sample is
-compared with the source. ffmpeg scales samples up to the container width
-(8 or 16 bits) and returns signed samples offset by half their range, and the
-comparison undoes both. Its two-channel 16-bit format is not scaled. A
-codestream that ffmpeg refuses, or that decodes to the wrong size, fails the
-test with a ``KNOWN ISSUE`` line naming the case, so it is never skipped
-silently.
+Every job that completes with ``OK`` is checked further as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - Layer budget
+     - The bytes through every budgeted layer (the model's count, which
+       equals the encoder's once the bytes match) are within the budget,
+       unless ``BUDGET_IMPOSSIBLE`` is set
+   * - 97% fill
+     - Where the probe's lossless size through the layer exceeds the budget
+       and ``BUDGET_IMPOSSIBLE`` is clear, the layer holds at least 97% of
+       its budget. A shortfall fails the test at its end, after the other
+       checks of the run, and the lowest fill is printed
+   * - Marker rule
+     - No 0xFF in a packet header or code-block body is followed by a byte
+       above 0x8F, the SOP segment and the EPH marker excepted
+   * - Reversible images
+     - ffmpeg and OpenJPEG both decode the image, and every sample equals
+       the source
+   * - Irreversible images
+     - Reversible components exact, and each 9/7 component's PSNR from
+       ffmpeg within 0.2 dB of the double-precision model's
+
+When every tile of an image has completed with ``OK``, the tile outputs are
+concatenated in submission order and written under
+``build/tb_top/<test>_s<seed>`` (with the build's parameters appended for a
+build other than the default). ffmpeg scales samples up to the container
+width (8 or 16 bits) and returns signed samples offset by half their range,
+and the comparison undoes both. Its two-channel 16-bit format is aligned to
+the deepest component instead. OpenJPEG writes one PGX file per component
+with big-endian samples, and signed samples masked to their precision.
+
+A reversible image fails when ffmpeg does not match, with one exception.
+Where OpenJPEG matches exactly and the image belongs to one of the three
+ffmpeg 7.1 fault classes of the verification plan (an ROI shift, CPRL, or
+RPCL), the ffmpeg difference is printed on a ``WAIVED`` line and counted in
+the run's summary. An image that OpenJPEG decodes wrongly while ffmpeg
+decodes it exactly fails.
+
+``hd_tb_recon97.py`` reads the source, the tile bounds, transforms, levels
+and step sizes of each tile, and computes the reconstruction of the 9/7
+components in double precision. It applies the ICT with the real-valued
+matrix and its exact inverse, the 9/7 lifting with whole-sample symmetric
+extension at absolute coordinates and the normalization of the encoder
+specification, the deadzone quantizer at each band's step, and midpoint
+reconstruction, which both decoders use. PSNR is taken per component
+against a peak of 2^B - 1. The 0.2 dB rule is judged where quantization
+decides the error: on components of at least 256 samples whose double-model
+error is at least one LSB squared, twelve times the error of rounding the
+output to integers. Below that, the decoders' own arithmetic decides the
+result (on one 14-bit near-lossless case ffmpeg and OpenJPEG differ by
+2.3 dB from each other near 86 dB), and on a few samples one rounding step
+moves the PSNR by more than 0.2 dB. Such components are printed with their
+difference and marked as not judged. An image
+whose layers leave passes out is not judged, because the double model codes
+every pass, and this is printed. ROI images are judged on OpenJPEG, because
+ffmpeg 7.1 misdecodes ROI blocks. Every judged component prints a
+``RECON97`` line with both PSNR values and their difference.
 
 The protocol checks are listed below. Each one fails the test at once.
 
@@ -154,7 +293,7 @@ The protocol checks are listed below. Each one fails the test at once.
      - The run ends after ``cpu_limit`` seconds of CPU time, which also
        catches a design whose simulated time has stopped
 
-3.3 DRAM model
+3.4 DRAM model
 --------------
 
 Memory is sparse and shared by both ports. A read burst is answered after
@@ -201,12 +340,16 @@ transaction and keeps the memory contents. The knobs are listed below.
      - none
      - AWREADY and WREADY of one port low for the first ``stall_length``
        clocks of every period
+   * - ``slow_write_id``, ``slow_write_latency``
+     - none
+     - Write responses of one ID held this many clocks longer, while
+       other IDs go on; writes of other IDs accepted meanwhile are counted
    * - ``errors``
      - none
      - Address ranges that answer reads or writes with ``SLVERR`` or
        ``DECERR``
 
-3.4 Plusargs
+3.5 Plusargs
 ------------
 
 The plusargs of the simulation binary are listed below.
@@ -229,33 +372,42 @@ The plusargs of the simulation binary are listed below.
      - DRAM response order
    * - ``+apb_gap=N``
      - Chance in percent of an idle clock before an APB transfer
-   * - ``+tile_max=N``
-     - Largest tile side of the ``random`` test (default 32)
+   * - ``+images=N``
+     - Images of the ``constrained`` test (default 4)
+   * - ``+tile_max=N``, ``+samples_max=N``
+     - Largest image side and sample count of the ``constrained`` test
+       (defaults 48 and 6,144); ``+tile_max`` also sets the largest tile
+       side of the ``random`` test (default 32)
    * - ``+comps_max=N``
-     - Largest component count of random images (default 4)
+     - Largest component count of the ``random`` templates (default 4)
    * - ``+random_style``, ``+random_precincts``, ``+mixed_depths``
      - Random code-block style, random precinct sizes, and a precision and
-       signedness per component in random images
+       signedness per component in the ``random`` templates
    * - ``+clean_msbs``
      - Source containers with zero or sign bits above the precision
    * - ``+r1_full``
      - All sixty-four tile sizes a level in ``r1_sweep``
+   * - ``+output_hold=N``
+     - Codestream write responses (ID 16) held N more clocks
    * - ``+perf_noise=X``
-     - Noise of the ``perf_lossless`` image (default 256)
+     - Noise of the performance images (default 256)
    * - ``+max_cycles=N``
      - Watchdog limit (default 300,000 clocks)
    * - ``+cpu_limit=N``
-     - CPU-time limit in seconds (default 120, 1,800 for the performance
-       test, zero for none)
+     - CPU-time limit in seconds (default 120, 3,600 for the performance
+       tests, zero for none)
    * - ``+verbose``
      - Prints every submitted job
 
 4. Tests
 ========
 
-The tests of ``dv/top/tests.list`` are listed below. Every test starts from
-random initial state, resets the encoder and reads ``BUILD`` to learn the
-largest block size and level count.
+4.1 Default build
+-----------------
+
+The tests of ``dv/top/tests.list`` run in CI and are listed below. Every
+test starts from random initial state, resets the encoder and reads
+``BUILD`` to learn the coder count, largest block size and level count.
 
 .. list-table::
    :header-rows: 1
@@ -291,11 +443,10 @@ largest block size and level count.
      - ``SLVERR`` or ``DECERR`` on a source read, ``AXI_A_READ`` result,
        halt and interrupt causes, ``RESUME``, then the tiles again
    * - ``r1_2x2``
-     - The 2x2 tile [[0,1],[0,0]] at one level, model and ffmpeg
+     - The 2x2 tile [[0,1],[0,0]] at one level
    * - ``r1_sweep``
      - Tiles of 1x1 to 8x8 at every level on random origins (five sizes a
-       level, always 1x1, 8x8, 1x8 and 8x1), all through the queue at once,
-       model and ffmpeg
+       level, always 1x1, 8x8, 1x8 and 8x1), all through the queue at once
    * - ``r2_back_to_back``
      - Four tiles of one three-component RCT image back to back
    * - ``r3_in_order``
@@ -306,73 +457,160 @@ largest block size and level count.
    * - ``images``
      - Each image kind on a three-component tile
    * - ``output_stall``
-     - Port B writes stalled for 4,000 of every 6,000 clocks while the
-       lanes keep coding
+     - Port B writes stalled for 4,000 of every 6,000 clocks
    * - ``random``
      - Three random single-tile images with random DRAM timing, all through
        the queue at once
    * - ``multi_tile``
      - One random image of up to nine tiles
    * - ``model_ffmpeg``
-     - The model's own codestreams for random images decoded by ffmpeg,
-       without the encoder, to keep the reference honest
-   * - ``perf_lossless``
-     - Four 256 x 256 three-component 12-bit RCT tiles, 64x64 blocks, five
-       levels, 100-clock read latency, measured after the first tile
+     - The model's own codestreams for random images decoded without the
+       encoder, to keep the reference honest
+   * - ``constrained``
+     - Four constrained-random images (section 3.2), all tiles through the
+       queue at once, random DRAM timing on half the seeds
+   * - ``corner_subbands``
+     - Tiles 1 to 5 samples wide at odd origins with five levels; the test
+       fails unless its stimulus holds empty and one-sample-wide high bands
+   * - ``corner_carry``
+     - A tile found by the model in which a carry turns byte B into a
+       stuffed 0xFF during a termination, once with terminate-all and once
+       with the default style
+   * - ``corner_roi_planes``
+     - 16-bit tiles with one guard bit, half all-zero and half extreme
+       samples and full-scale noise, ROI on the second half at a shift of
+       31, the largest allowed (Mb + s of 47 without levels, 49 with two);
+       the test fails unless blocks without a one bit and blocks coding
+       every plane both occur
+   * - ``corner_tiny_budget``
+     - A first-layer budget of 1 to 13 bytes, a second at half the
+       lossless size and an open third layer, in three progressions with
+       SOP, EPH and tile-part split; the model must report
+       ``BUDGET_IMPOSSIBLE``, and the image must still decode exactly
+   * - ``output_hold``
+     - Four tiles with every codestream write response held 3,000 clocks;
+       lane writes must be accepted while a codestream response is held
+   * - ``model_decoders``
+     - The model's codestreams of the three ffmpeg fault classes (ROI with
+       and without bypass, CPRL with small precincts, RPCL with an empty
+       resolution), decoded by both decoders without the encoder
 
-The performance test prints one line of the form below, with the MQ busy
-fraction taken as ``PERF_MQ_ACTIVE`` over ``NUM_CODERS`` times
-``PERF_CODING``.
+``dv/top/regress.list`` holds the longer runs of ``make regress``: 24 more
+``constrained`` seeds, two larger constrained images, the ``random`` and
+``model_ffmpeg`` tests with ``+random_style``, ``+random_precincts`` and
+``+mixed_depths``, the full ``r1_sweep`` and a longer output hold.
+
+4.2 Other builds
+----------------
+
+Each folder under ``dv/top`` holds a wrapper module that sets the build
+parameters of ``tb_top``, a file list, and its test lists. The builds are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Folder
+     - Build
+     - Lists
+   * - ``top_small``
+     - 4 coders, 16x16 blocks, one level
+     - ``tests.list``: two ``constrained`` seeds, ``r4_odd_offsets`` and
+       ``multi_tile``; ``regress.list``: three more seeds and ``r1_sweep``
+   * - ``top_mid``
+     - 8 coders, 32x32 blocks, three levels
+     - ``regress.list``: three ``constrained`` seeds, ``r1_sweep`` and
+       ``multi_tile``
+
+4.3 Performance
+---------------
+
+``dv/top/perf.list`` runs outside CI through ``make perf``. Each test encodes
+four 256 x 256 three-component 12-bit tiles (smooth fields with noise 256,
+five levels, 100-clock read latency) and clears the counters when the first
+tile completes. The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Case
+   * - ``perf_lossless``
+     - RCT, 5/3, 64x64 blocks, one layer
+   * - ``perf_lossy``
+     - ICT, 9/7 with steps of one unit at each band's gain, 64x64 blocks,
+       sixteen layers budgeted from 0.95 of the lossless size down by 0.4
+       octave a layer
+   * - ``perf_cb32``
+     - As ``perf_lossy`` with 32x32 blocks
+
+Each prints one line of the form below. The tile period is ``PERF_CYCLES``
+over the samples of the last three tiles, and the MQ busy fraction is
+``PERF_MQ_ACTIVE`` over ``NUM_CODERS`` times ``PERF_CODING``.
 
 .. code-block:: text
 
-   PERF cycles_per_sample=1.052 mq_busy=0.812 tiles=3 coding_cycles=... lane_busy=...
+   PERF perf_lossy cycles_per_sample=1.052 mq_busy=0.812 pairs_per_sample=10.90 tiles=3 ...
 
 5. Running
 ==========
 
-The whole list runs from the repository root with the project's runner.
+The default list runs from the repository root with the project's runner,
+and a single test runs from the built binary with the arguments of its line.
 
 .. code-block:: text
 
-   python3 scripts/run_tests.py --only top
-
-A single test runs from the built binary with the arguments of its line.
-
-.. code-block:: text
-
-   build/test/top/obj/sim +verilator+rand+reset+2 +test=perf_lossless +seed=1
+   make test T=top
+   build/test/top/obj/sim +verilator+rand+reset+2 +test=constrained +seed=7
 
 6. Status
 =========
 
-The testbench was first brought up against a stand-in top with the same
-ports, which answered a few registers and ran a write-then-read loop on
-port A. That run exercised the APB driver, the header functions, the DRAM
-model under random timing and in strict order, and the protocol monitors.
-The ``model_ffmpeg`` test then passed on thirty seeds (178 images), and on
-twelve more seeds with ``+mixed_depths`` and with ``+random_precincts``.
+6.1 Earlier runs
+----------------
 
-The whole default list was then run against the encoder RTL by ``make ci``
-on a clean clone of this landing, with the default build, as part of one run
-of 221 passing tests. Every test of the default list passed except
-``error_response_s1``, which is a listed known issue: after an injected read
-error response no status entry arrives within 100,000 cycles. The longest
-tests were ``r1_sweep`` (86 s), ``images`` (36 s) and ``multi_tile_s1``
-(34 s). Two faults found by this testbench were fixed in the RTL during the
-landing (a block fetch of 256 beats for blocks of 2,048 words or more, and a
-four-component hang in the packet stage), and one in the testbench itself
-(a ``disable fork`` that ended the memory models while waiting for status).
+Before the constrained-random environment, the whole default list was run
+against the encoder RTL by ``make ci`` on a clean clone, with the default
+build. Every test passed except ``error_response_s1``, a listed known issue.
+The longest tests were ``r1_sweep`` (86 s), ``images`` (36 s) and
+``multi_tile_s1`` (34 s). ``perf_lossless`` measured 0.876 cycles a sample
+and 74.1% MQ busy, with 10.87 context-decision pairs a sample.
 
-``perf_lossless`` runs outside the default list through ``make perf``. On
-four lossless target tiles it measured 0.876 cycles a sample and 74.1% MQ
-busy, with 10.87 context-decision pairs a sample.
+6.2 This version
+----------------
 
-Random code-block styles were run only in ``model_ffmpeg`` with
-``+random_style``, before the raw-segment rules of the specification were
-settled. Every codestream without the bypass flag decoded exactly, and most
-with bypass failed in ffmpeg. The model's own bypass tests
-(``model_ffmpeg_bypass_s5`` and ``model_ffmpeg_bypass_pterm_s6``) decode
-exactly since the model follows the settled rules; this mode was not rerun.
+The testbench was compiled by Verilator (``--lint-only`` on the package,
+and the full elaboration of ``tb_top`` with the default and the small
+parameters) against the RTL of the last commit without an error. The C++
+build of the simulation binary did not finish, because on the shared
+machine one of its compile units was ended by the kernel's out-of-memory
+handler. None of the tests added here (``constrained``, the five corner
+tests, ``output_hold``, ``model_decoders``, the performance tests and the
+``top_small`` and ``top_mid`` lists) has been run against the RTL, and no
+CPU time, figure or result is given for them. The existing tests now also
+decode every reversible image with OpenJPEG, and they have not been rerun
+with that check either. The ``+random_style`` mode was not rerun.
 
-The ``+r1_full`` sweep and tiles near 1,024 x 1,024 were not run.
+The parts that run without the encoder were checked as follows.
+
+* ``hd_tb_recon97.py``: forward and inverse 9/7 lifting invert each other
+  to within 1e-6 on signals of 1 to 11 samples at origins 0 to 2, and a
+  7 x 9 tile at (3, 5) through three levels with negligible steps comes
+  back to within 1e-5. The low band has a DC gain of one and the high band
+  a Nyquist gain of one, as the encoder specification's normalization
+  requires.
+* On the 35 irreversible images of the model self-check (seeds 1 and 2,
+  ``+lossy +nobudget``), whose steps are half a unit or finer, ffmpeg's
+  reconstruction of the model's codestreams was compared with the double
+  model. No component reached the judging threshold, because the double
+  model's error stayed below 0.9 LSB squared. Up to 12 bits the
+  differences stayed within 2.7 dB. Components of 13 to 16 bits differed
+  by up to 14.4 dB (for example ffmpeg 93.3 dB against 106.1 dB on a
+  15-bit component, an error of about 0.4 against 0.03 LSB squared), and
+  OpenJPEG lies 2.3 dB below ffmpeg on a 14-bit one. Whether the encoder's 9/7 word format or the
+  decoders' single-precision arithmetic causes this is not known.
+* The OpenJPEG decode of the PGX files and its sign handling were checked
+  on the model self-check's codestreams (section 6.3 of the verification
+  plan).

@@ -131,7 +131,8 @@ bound of section 2.1.
    * - Distortion, LOG2Q8, band weights, convex hull, pass tables
      - Checked only through the layer allocation above
    * - ROI max shift
-     - Written, and the installed ffmpeg disagrees (section 6.3)
+     - OpenJPEG exact without bypass; ffmpeg disagrees, and with bypass
+       no decoder confirms the model (section 6.3)
    * - ``COEF_OVERFLOW``, ``OUT_FULL``, area overflow
      - Checked by one directed case each in ``model_refusal``
    * - Raw padding, raw pass lengths, area stop
@@ -206,23 +207,29 @@ The testbenches that use the model are listed below.
    * - Testbench
      - Stimulus
      - Check
-   * - Top level (``dv/tb``)
-     - Descriptors over APB, sources in an AXI memory model, random stalls
-       and response orders
-     - Codestream bytes and status against ``run_job``, mismatches reported
-       with ``where``, and every reversible codestream decoded by ffmpeg
-   * - Lane (``dv/unit/bpc``, ``dv/unit/mq``, ``dv/unit/rdhull``)
+   * - Top level (``dv/tb``, ``dv/top``)
+     - Constrained-random images and directed corner cases as descriptors
+       over APB, sources in an AXI memory model, random stalls, held
+       responses and response orders, on three builds
+     - Codestream bytes and status against ``run_job``, layer budgets and
+       the 97% fill, the 0xFF rule of packet data, reversible images
+       decoded by ffmpeg and OpenJPEG, 9/7 images against the
+       double-precision model of ``hd_tb_recon97.py``
+   * - Lane units (``dv/unit/bpc``, ``dv/unit/mq``, ``dv/unit/rdhull``)
      - One block through its dispatch record and block buffer
      - Symbol stream, code bytes, pass lengths, S_p, q and pass table
-       against ``code_lane_block``
+       against models of their own in those folders, not yet against
+       ``code_lane_block``; the assembled lane is checked against it
    * - Assembled lane (``dv/unit/lane_tb``)
      - Blocks through the ports of ``hd_lane``, random AXI stalls, flush
        and reset
      - Completion record, code bytes and pass table against
        ``code_lane_block``
    * - T2 (``dv/unit/t2``)
-     - Pass tables and code bytes of a tile in a memory model
-     - Packet headers and bodies against ``tile.packets``
+     - Synthetic pass tables and code bytes of a tile in a memory model,
+       seeded by ``+seed``
+     - Thresholds, dry-run tile-part sizes, packet headers and bodies,
+       budgets and the 97% rule against the reference model
    * - Unit (``dv/unit/*``)
      - The unit's own streams with random backpressure
      - Band coefficients, block words, markers and refusals against the
@@ -367,9 +374,12 @@ the ffmpeg fault of section 6.3, and ``+unaligned`` lifts that rule.
 4. Cover Points
 ===============
 
-The cover points below are sampled by the top-level scoreboard from each
-job's descriptor and model results. They are planned with the top-level
-environment.
+The cover points below are to be sampled by the top-level scoreboard from
+each job's descriptor and model results. They are not collected yet. The
+constrained-random test reaches most bins by its weights, and the corner
+tests assert their own bins (empty and one-sample-wide bands, carry into a
+stuffed 0xFF, blocks without a one bit beside blocks that code every plane,
+an impossible budget).
 
 .. list-table::
    :header-rows: 1
@@ -406,8 +416,9 @@ environment.
 5. Design Review Coverage
 =========================
 
-Each finding of the design review is listed below with the test that covers
-it. A test marked (planned) is not written yet.
+Each finding of the design review is listed below with the tests that cover
+it. A test marked (planned) is not written yet. Section 6.4 gives the
+top-level results.
 
 .. list-table::
    :header-rows: 1
@@ -418,61 +429,65 @@ it. A test marked (planned) is not written yet.
    * - R1
      - DWT rows before columns
      - ``model_ffmpeg_s1`` .. ``s4`` (model side, 1x1 to 96x96 tiles at
-       every level), ``dwt_r1``, ``top_r1`` (planned)
+       every level), ``dwt_r1``, top-level ``r1_2x2`` and ``r1_sweep``
    * - R2
      - Block summaries of tile n+1 during allocation of tile n
-     - ``top_r2_back_to_back`` (planned)
+     - ``r2_back_to_back``; ``constrained`` (budgeted multi-tile images)
    * - R3
      - Port A read deadlock behind a stalled front stage
-     - ``top_r3_in_order`` (planned)
+     - ``r3_in_order``
    * - R4
      - Code-byte area too small for small blocks
-     - ``model_ffmpeg_s1`` .. ``s4`` (4x4 blocks, odd offsets, every
-       style, within the area bound), ``mq_area_s11`` .. ``s13``,
-       ``top_r4_small_blocks`` (planned)
+     - ``model_ffmpeg_s1`` .. ``s4``, ``mq_area_s11`` .. ``s13``,
+       ``r4_odd_offsets``, ``constrained`` (4x4 blocks, odd origins, every
+       style flag set)
    * - R5
      - ROI shift beyond the coefficient word
      - ``model_ffmpeg_roi_s1`` (fails, section 6.3), ``model_refusal``
-       (Mb + s above 50), ``top_roi_max`` (planned)
+       (Mb + s above 50), ``corner_roi_planes`` (16-bit samples, shift 31),
+       ``constrained`` (ROI at the largest Mb and at the deepest shift)
    * - R6
      - Sixteen budgeted layers too slow from DRAM
-     - ``make perf`` (planned)
+     - ``perf_lossy`` (``make perf``)
    * - R7
      - MQ coder idle during sparse passes
-     - ``bpc_rand_s1``, ``make perf`` (planned)
+     - ``bpc_rand_s1``, ``perf_lossless``, ``perf_lossy``, ``perf_cb32``
    * - R8
      - Later tile with other coding values
      - ``model_ffmpeg_vary_s1``, ``model_ffmpeg_vary_lossy_s2``,
-       ``model_refusal`` (SIZ change), ``top_two_tile_headers`` (planned)
+       ``model_refusal`` (SIZ change), ``constrained`` (later tiles with
+       other levels, blocks, style, guard bits, precincts, steps,
+       progression, layers, SOP and EPH)
    * - R9
      - Tag-tree nodes at BLOCKS_MAX
      - ``model_refusal`` (``BLOCKS``, and ``NODES`` with 4,068 blocks and
        9,040 nodes), ``top_r9_blocks_max`` (planned)
    * - R10
      - Precinct positions from an unaligned origin
-     - ``model_ffmpeg_r10_rpcl``, ``_pcrl``, ``_cprl`` (packet set and
-       ffmpeg), ``model_ffmpeg_s1`` .. ``s4``,
+     - ``model_ffmpeg_r10_rpcl``, ``_pcrl``, ``_cprl``,
        ``model_ffmpeg_pcrl_unaligned``, ``model_ffmpeg_cprl_unaligned``,
-       ``top_r10_positions`` (planned)
+       ``constrained`` (small precincts, origins up to 300, all five
+       progressions)
    * - S1
      - Port B results read before their writes complete
-     - DRAM model check in the top-level tests (planned)
+     - The DRAM model's read-after-write check in every top-level test
    * - S2
      - Tile COD cancelling a main COC
-     - ``model_ffmpeg_vary_s1``, ``model_ffmpeg_vary_lossy_s2`` (tile COD
-       with COC for every differing component), ``top_tile_cod_coc``
-       (planned)
+     - ``model_ffmpeg_vary_s1``, ``model_ffmpeg_vary_lossy_s2``,
+       ``constrained`` (a later tile that changes component 0 alone under
+       a main-header COC for component 1, on 10% of images)
    * - S3
      - Budget fill beyond threshold truncation
-     - ``model_ffmpeg_s1`` .. ``s4`` and ``model_ffmpeg_bypass_s5`` (both
-       fill steps, 97 % count), ``top_budget_fill`` (planned)
+     - ``model_ffmpeg_s1`` .. ``s4``, ``model_ffmpeg_bypass_s5``,
+       ``constrained`` (the 97% rule on every budgeted layer),
+       ``perf_lossy``
    * - S4
      - Pass cache overflow with 32x32 blocks
-     - ``make perf`` with 32x32 blocks (planned)
+     - ``perf_cb32`` (``make perf``)
    * - S5
      - Effective budget of an early layer
-     - ``model_ffmpeg_s1`` .. ``s4`` (two budgeted layers below an open
-       one), ``top_budget_lookahead`` (planned)
+     - ``model_ffmpeg_s1`` .. ``s4``, ``constrained`` (close budget pairs
+       and open last layers), ``corner_tiny_budget``
 
 6. Results
 ==========
@@ -587,8 +602,9 @@ raw pass that ends on a completed 0xFF.
 6.3 Decoder faults
 ------------------
 
-Three features fail only in the installed ffmpeg (7.1). In each case the
-codestream was checked by a second path that does not use the decoder.
+Three features fail only in the installed ffmpeg (7.1). Each failing
+codestream of the three tests was decoded again with OpenJPEG 2.5.3
+(``opj_decompress``), and the judgement below rests on that second decoder.
 
 ffmpeg reads CPRL packets from an unaligned tile origin in a wrong order.
 For one component, T.800 B.12.1.4 and B.12.1.5 give PCRL and CPRL the same
@@ -597,30 +613,56 @@ differs from the PCRL codestream of the same case in the progression byte of
 COD alone. ffmpeg decodes every PCRL one exactly. The CPRL loop of ffmpeg
 reads a precinct at the tile origin whether or not the origin of the
 resolution is on a precinct boundary, while its own PCRL loop applies the
-test of T.800 B.12.1.3. Where the resolution origin lies on a boundary that
-the tile origin does not, the precinct is read twice. A replay of both loop
-sets from the SIZ and COD values of each codestream finds repeated reads in
-exactly the four failing cases, and the T.800 loop visits every precinct
-once.
+test of T.800 B.12.1.3. OpenJPEG decodes the CPRL codestreams of the four
+failing cases (3, 6, 20 and 23) to exactly the samples of their PCRL twins,
+so the codestreams are right and the test stays listed as an ffmpeg fault.
 
 ffmpeg stops an RPCL progression at the first resolution in which no
 component has a precinct. In ``model_ffmpeg_rpcl_empty_res`` (a 5 x 2 tile
 at y = 29) component 0 has five levels and component 1 one level.
 Resolution 2 is empty in component 0 and absent in component 1, so
 resolutions 3 to 5 of component 0 are never read. T.800 gives an empty
-resolution no packets and continues. The LRCP codestream of the case
-differs in the progression byte alone and decodes exactly.
+resolution no packets and continues. OpenJPEG decodes the RPCL codestream to
+exactly the samples of its LRCP twin, which differs in the progression byte
+alone and which ffmpeg decodes exactly. The test stays listed.
 
 ffmpeg 7.1 counts the zero bit-planes of a block from Mb, while the encoder
 specification counts them from Mb + s. It then rejects a background block
 ("nonzerobits -4 invalid or unsupported") or decodes an ROI block s planes
-too low. OpenJPEG starts a block at plane Mb + s - P - 1, and a later
-FFmpeg decoder adds s to its count, so both take P from Mb + s as the model
-does. The text of T.800 B.10.5 and Annex H was not available to this check.
+too low. For this check a copy of ``tb_model_ffmpeg`` that also wrote the
+source samples was run with the arguments of ``model_ffmpeg_roi_s1``.
+OpenJPEG decodes cases 1, 9 and 22 exactly, so those stay listed as ffmpeg
+faults. In case 17 OpenJPEG differs from the source in components 1 and 3,
+the two with the bypass flag (style 0x05), and decodes its ROI component
+without bypass exactly, while ffmpeg refuses the codestream. Case 24 (ROI
+with bypass and predictable termination) decodes exactly in ffmpeg and
+differs in OpenJPEG. OpenJPEG therefore disagrees with the model, and with
+ffmpeg, on ROI blocks with bypass, and no decoder confirms case 17. The
+likely cause is OpenJPEG's start of the raw passes counted without the ROI
+planes, but the text of T.800 D.6 and Annex H was not available to settle
+it. OpenJPEG also refuses MCT over components with different level counts
+("Tiles don't all have the same dimension"), which ffmpeg decodes exactly
+(cases 6, 14 and 23 of the same run).
+
+The top-level testbench applies these findings as its waiver rules
+(Hoddesdon-J2K Top-Level Testbench, section 3.3). No codestream was found on which both
+decoders agree with each other and differ from the model.
+
+6.4 Top-level runs
+------------------
+
+The top-level tests added with the constrained-random environment have not
+been run against the RTL. Their testbench elaborates in Verilator against
+the RTL of the last commit, and its C++ build did not finish (Hoddesdon-J2K
+Top-Level Testbench, section 6.2). The 9/7
+accuracy rule of 0.2 dB has therefore not been judged on any encoder
+output, and the figures of ``make perf`` for the 9/7 cases and for 32x32
+blocks are not measured.
 
 7. Not Run
 ==========
 
-The T2, unit and top-level comparisons against the model and the cover
-points have not been run from this test list. The bypass and area-stop runs
-of section 6.2 are not in the lane test list.
+The T2 and unit comparisons against the model have not been run from this
+test list, and the cover points are not collected. The bypass and area-stop
+runs of section 6.2 are not in the lane test list. The top-level results are
+those of section 6.4, with the limits stated there.

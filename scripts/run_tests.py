@@ -25,6 +25,7 @@ VERILATOR_FLAGS = [
 def test_dirs(list_name):
     dirs = sorted((ROOT / "dv" / "unit").glob("*/" + list_name))
     dirs += sorted((ROOT / "dv" / "top").glob(list_name))
+    dirs += sorted((ROOT / "dv" / "top").glob("*/" + list_name))
     return [d.parent for d in dirs]
 
 

@@ -21,6 +21,11 @@ class hd_model_mq;
   // segment, so the last entry is always the byte B that can take a carry.
   byte unsigned seg          [       $];
 
+  // Terminations in which a carry turned byte B into a stuffed 0xFF, counted
+  // for the testbench's corner search
+  static int    carry_stuffed_flushes;
+  bit           flushing;
+
   function new();
     hd_model_tables::build();
     reset_contexts();
@@ -105,6 +110,7 @@ class hd_model_mq;
     end else begin
       seg[last] = seg[last] + 8'd1;
       if (seg[last] == 8'hFF) begin
+        if (flushing) carry_stuffed_flushes++;
         c = c & 'h7FFFFFF;
         seg.push_back(8'(c >> 20));
         c  = c & 'hFFFFF;
@@ -128,10 +134,12 @@ class hd_model_mq;
     temp = c + a;
     c = c | 'hFFFF;
     if (c >= temp) c = c - 'h8000;
+    flushing = 1;
     c = c << ct;
     byte_out();
     c = c << ct;
     byte_out();
+    flushing = 0;
     length = seg.size() - 1;
     if (seg[length] == 8'hFF) length--;
     for (int i = 1; i <= length; i++) out.push_back(seg[i]);
@@ -142,6 +150,7 @@ class hd_model_mq;
   function void flush_predictable(ref byte unsigned out[$]);
     int k;
     k = 11 - ct + 1;
+    flushing = 1;
     while (k > 0) begin
       c  = c << ct;
       ct = 0;
@@ -149,6 +158,7 @@ class hd_model_mq;
       k = k - ct;
     end
     if (seg[seg.size()-1] != 8'hFF) byte_out();
+    flushing = 0;
     for (int i = 1; i <= seg.size() - 2; i++) out.push_back(seg[i]);
   endfunction
 

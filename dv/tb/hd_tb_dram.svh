@@ -30,6 +30,8 @@ class hd_tb_dram_cfg;
   string              stall_port        = "";
   int                 stall_period      = 0;
   int                 stall_length      = 0;
+  int                 slow_write_id     = -1;
+  int                 slow_write_latency = 0;
   hd_tb_error_range_t errors       [$];
 
   // random latency and backpressure on every channel
@@ -148,6 +150,7 @@ class hd_tb_axi_slave;
   int                  read_beats;
   int                  write_beats;
   int                  error_responses;
+  int                  overlap_writes;
 
   function new(string name, virtual hd_tb_axi_if vif, hd_tb_mem mem, hd_tb_dram_cfg cfg,
                hd_tb_rand rng);
@@ -233,6 +236,12 @@ class hd_tb_axi_slave;
     burst.order = order++;
     burst.resp  = error_resp(burst.addr, burst.len, 1);
     mark(burst);
+    if (cfg.slow_write_id >= 0 && burst.id != cfg.slow_write_id)
+      foreach (writes[i])
+      if (writes[i].id == cfg.slow_write_id && writes[i].complete && writes[i].due > cycle) begin
+        overlap_writes++;
+        break;
+      end
     writes.push_back(burst);
     write_bursts++;
     while (orphan_beats.data.size() > 0 && !burst.complete) begin
@@ -246,6 +255,7 @@ class hd_tb_axi_slave;
     if (burst.data.size() == burst.len + 1) begin
       burst.complete = 1;
       burst.due = cycle + cfg.write_latency + rng.range(0, cfg.write_jitter);
+      if (burst.id == cfg.slow_write_id) burst.due += cfg.slow_write_latency;
     end
   endfunction
 

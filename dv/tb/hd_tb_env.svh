@@ -75,6 +75,10 @@ class hd_tb_env;
     if ($test$plusargs("clean_msbs")) gen.dirty_msbs = 0;
     if ($value$plusargs("comps_max=%d", value)) gen.comps_max = value;
     if ($value$plusargs("stall_cycles=%d", value)) stall_cycles = value;
+    if ($value$plusargs("output_hold=%d", value)) begin
+      dram_cfg.slow_write_id      = 16;
+      dram_cfg.slow_write_latency = value;
+    end
   endfunction
 
   task start();
@@ -260,7 +264,6 @@ class hd_tb_env;
   task run_image(hd_tb_job base_job, hd_tb_image image, bit decode = 1);
     hd_tb_job   jobs           [$];
     hd_tb_entry entries        [$];
-    bit         reversible = 1;
     gen.place_image(base_job, image, mem);
     gen.expand(base_job, jobs);
     hd_tb_report::info({
@@ -269,8 +272,7 @@ class hd_tb_env;
                        $sformatf(" kind %s, %0d tiles", image.kind.name(), jobs.size())
                        });
     run_jobs(jobs, entries);
-    for (int c = 0; c < base_job.ncomp; c++) if (base_job.comp[c].irreversible) reversible = 0;
-    if (decode && reversible) scoreboard.decode_image(base_job.name, image, entries);
+    if (decode) scoreboard.decode_image(base_job.name, image, entries);
   endtask
 
   // Several images through the queue at once, each decoded when all are done
@@ -288,13 +290,43 @@ class hd_tb_env;
     run_jobs(jobs, entries);
     foreach (base_jobs[i]) begin
       hd_tb_entry own[$];
-      bit reversible = 1;
       for (int k = first[i]; k < first[i+1]; k++) own.push_back(entries[k]);
-      for (int c = 0; c < base_jobs[i].ncomp; c++)
-      if (base_jobs[i].comp[c].irreversible) reversible = 0;
-      if (reversible) scoreboard.decode_image(base_jobs[i].name, images[i], own);
+      scoreboard.decode_image(base_jobs[i].name, images[i], own);
     end
   endtask
+
+  // Images already placed and expanded: all tiles through the queue at
+  // once, then each image decoded. first[i] is the first job of image i.
+  task run_prepared(hd_tb_job jobs[$], int first[$], string names[$], hd_tb_image images[$]);
+    hd_tb_entry entries[$];
+    run_jobs(jobs, entries);
+    foreach (images[i]) begin
+      hd_tb_entry own[$];
+      int last = (i + 1 < first.size()) ? first[i+1] : jobs.size();
+      for (int k = first[i]; k < last; k++) own.push_back(entries[k]);
+      scoreboard.decode_image(names[i], images[i], own);
+    end
+  endtask
+
+  // Sizes through every layer with the budgets cleared, from a model of its
+  // own, so the 97% rule knows the lossless size of each tile. The jobs of
+  // one image are given in order, because later tiles need the main header.
+  function void measure_full(hd_tb_job jobs[$]);
+    hd_tb_ref probe = new(limits);
+    probe.set_work_area(work_base, slot_size);
+    foreach (jobs[i]) begin
+      hd_tb_job    open_job = jobs[i].copy(jobs[i].name);
+      int          fields       [FIELDS];
+      int          words        [DESC_WORDS];
+      hd_tb_expect expected;
+      foreach (open_job.budget[l]) open_job.budget[l] = 0;
+      open_job.to_fields(fields);
+      hd_tb_desc_pack(fields, words);
+      expected = probe.predict(open_job, words, mem);
+      foreach (jobs[i].full_bytes[l]) jobs[i].full_bytes[l] = 0;
+      foreach (expected.layer_bytes[l]) jobs[i].full_bytes[l] = expected.layer_bytes[l];
+    end
+  endfunction
 
   task finish();
     hd_tb_report::info($sformatf(
@@ -312,6 +344,7 @@ class hd_tb_env;
                        b_slave.write_bursts,
                        a_slave.error_responses + b_slave.error_responses
                        ));
+    scoreboard.summary();
     hd_tb_report::finish();
   endtask
 endclass

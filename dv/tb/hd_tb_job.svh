@@ -113,6 +113,9 @@ class hd_tb_job;
   int          expect_result          = -1;
   int          expect_flags           = -1;
 
+  // bytes through each layer with every pass sent, zero when not measured
+  longint      full_bytes   [16];
+
   function new(string name = "job");
     this.name = name;
     foreach (comp[c]) comp[c] = new();
@@ -148,6 +151,7 @@ class hd_tb_job;
     other.budget        = budget;
     other.expect_result = expect_result;
     other.expect_flags  = expect_flags;
+    other.full_bytes    = full_bytes;
     foreach (comp[c]) begin
       other.comp[c].precision    = comp[c].precision;
       other.comp[c].is_signed    = comp[c].is_signed;

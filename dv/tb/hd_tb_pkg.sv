@@ -15,6 +15,7 @@ package hd_tb_pkg;
   `include "hd_tb_ref.svh"
   `include "hd_tb_scoreboard.svh"
   `include "hd_tb_gen.svh"
+  `include "hd_tb_random_job.svh"
   `include "hd_tb_env.svh"
   `include "hd_tb_tests.svh"
 

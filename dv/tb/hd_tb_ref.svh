@@ -12,6 +12,10 @@ class hd_tb_expect;
   string               note;
   longint              pairs;
 
+  // exact bytes through each layer, and whether the last layer sends every pass
+  longint              layer_bytes[$];
+  bit                  all_passes;
+
   // What the model placed at an offset of its codestream
   function string where(int unsigned offset);
     foreach (spans[i])
@@ -81,6 +85,13 @@ class hd_tb_ref;
                          expected.pairs,
                          real'(expected.pairs) / real'(job.samples())
                          ));
+    if (model.result == hd_pkg::RES_OK && model.tile != null) begin
+      expected.all_passes = 1;
+      for (int l = 0; l < job.layers; l++) expected.layer_bytes.push_back(model.tile.bytes_through(l));
+      foreach (model.tile.blocks[k])
+      if (model.tile.blocks[k].contribution_end(job.layers - 1) != model.tile.blocks[k].final_length())
+        expected.all_passes = 0;
+    end
     expected.valid  = 1;
     expected.result = int'(model.result);
     expected.flags  = int'(model.flags);

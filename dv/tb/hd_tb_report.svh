@@ -21,6 +21,15 @@ class hd_tb_report;
     end
   endfunction
 
+  // A failed requirement figure is counted without ending the run, so the
+  // later checks of the same job still report.
+  static function void late_error(string message);
+    errors++;
+    $display("[%0t] ERROR %s", $time, message);
+    $fflush();
+    if (errors == 1) first_error = message;
+  endfunction
+
   // A check that could not run, reported with its case so it is never lost
   static function void known_issue(string message);
     known++;

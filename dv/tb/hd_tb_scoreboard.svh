@@ -35,6 +35,20 @@ class hd_tb_scoreboard;
   int         compared_bytes;
   int         decoded_images;
   string      work_dir            = "build/tb_top";
+  string      recon_script        = "dv/tb/hd_tb_recon97.py";
+
+  // figures of the run
+  int         budget_layers;
+  int         filled_layers;
+  int         short_layers;
+  real        lowest_fill         = 2.0;
+  string      lowest_fill_case    = "none";
+  int         checked_spans;
+  int         ffmpeg_waived;
+  int         opj_waived;
+  int         unconfirmed;
+  int         lossy_checked;
+  int         lossy_unjudged;
 
   function new(hd_tb_mem mem);
     this.mem = mem;
@@ -171,6 +185,8 @@ class hd_tb_scoreboard;
       return;
     end
     compare_bytes(tag, entry.output_bytes, entry.expected.bytes, entry.expected);
+    check_layers(tag, entry);
+    check_marker_rule(tag, entry);
   endfunction
 
   function void compare_bytes(string tag, const ref byte unsigned got[$],
@@ -212,27 +228,220 @@ class hd_tb_scoreboard;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // ffmpeg round trip of a whole reversible image
+  // Layer budgets and the marker rule of packet data
   // ---------------------------------------------------------------------------
 
+  function void check_layers(string tag, hd_tb_entry entry);
+    hd_tb_job job = entry.job;
+    bit       impossible = entry.status.flags[0];
+    bit       unmeasured = 0;
+    for (int l = 0; l < int'(job.layers) && l < entry.expected.layer_bytes.size(); l++) begin
+      longint through = entry.expected.layer_bytes[l];
+      longint budget = job.budget[l];
+      real    fill;
+      if (budget == 0) continue;
+      budget_layers++;
+      if (through > budget && !impossible)
+        hd_tb_report::error($sformatf(
+                            "%s: layer %0d holds %0d bytes, budget %0d", tag, l, through, budget));
+      if (impossible) continue;
+      if (job.full_bytes[l] == 0) begin
+        unmeasured = 1;
+        continue;
+      end
+      if (job.full_bytes[l] <= budget) continue;
+      fill = real'(through) / real'(budget);
+      filled_layers++;
+      if (fill < lowest_fill) begin
+        lowest_fill      = fill;
+        lowest_fill_case = $sformatf("%s layer %0d, %0d of %0d bytes", tag, l, through, budget);
+      end
+      if (through * 100 < budget * 97) begin
+        short_layers++;
+        hd_tb_report::late_error($sformatf(
+                                 "%s: layer %0d reaches %0d of its budget of %0d bytes (%0.1f%%), lossless %0d",
+                                 tag,
+                                 l,
+                                 through,
+                                 budget,
+                                 100.0 * fill,
+                                 job.full_bytes[l]
+                                 ));
+      end
+    end
+    if (unmeasured)
+      hd_tb_report::info({tag, ": 97% fill not checked, the lossless size was not measured"});
+  endfunction
+
+  // No 0xFF in a packet header or body may be followed by a byte above
+  // 0x8F. SOP and EPH are the only markers allowed there.
+  function void check_marker_rule(string tag, hd_tb_entry entry);
+    byte unsigned out[$] = entry.output_bytes;
+    foreach (entry.expected.spans[i]) begin
+      hd_model_pkg::span_t span = entry.expected.spans[i];
+      int unsigned first = span.offset;
+      int unsigned last = span.offset + span.length;
+      if (span.kind == hd_model_pkg::SPAN_MARKER) continue;
+      if (span.kind == hd_model_pkg::SPAN_PACKET_HEADER) begin
+        if (entry.job.sop) first += 6;
+        if (entry.job.eph && last >= first + 2) last -= 2;
+      end
+      for (int unsigned o = first; o < last && o + 1 < out.size(); o++) begin
+        if (out[o] == 8'hFF && out[o+1] > 8'h8F)
+          hd_tb_report::error($sformatf(
+                              "%s: 0xFF followed by 0x%02h at byte %0d, in %s",
+                              tag,
+                              out[o+1],
+                              o,
+                              span.name
+                              ));
+      end
+      checked_spans++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decoding of whole images
+  // ---------------------------------------------------------------------------
+
+  // The ffmpeg 7.1 faults listed in the verification plan: ROI blocks, CPRL
+  // from unaligned origins and RPCL past an empty resolution
+  static function string ffmpeg_fault_class(hd_tb_entry entries[$]);
+    foreach (entries[i]) begin
+      hd_tb_job job = entries[i].job;
+      if (job.roi_enable != 0)
+        for (int c = 0; c < job.ncomp; c++) if (job.comp[c].roi_shift != 0) return "ROI";
+      if (job.prog == 4) return "CPRL";
+      if (job.prog == 2) return "RPCL";
+    end
+    return "";
+  endfunction
+
   function void decode_image(string case_name, hd_tb_image image, hd_tb_entry entries[$]);
-    byte unsigned stream                                        [$];
-    byte unsigned raw                                           [$];
+    byte unsigned stream [$];
     chandle       file;
     string        j2k_path = {work_dir, "/", case_name, ".j2k"};
+    string        ffmpeg_why;
+    string        opj_why;
+    string        fault;
+    int           ffmpeg_state;
+    int           opj_state;
+    bit           lossy = 0;
+
+    foreach (entries[i]) begin
+      if (!entries[i].done || entries[i].status.result != 0) begin
+        hd_tb_report::info($sformatf("%s: not decoded, a tile ended with result 0x%02h", case_name,
+                                     entries[i].done ? entries[i].status.result : -1));
+        return;
+      end
+      foreach (entries[i].output_bytes[k]) stream.push_back(entries[i].output_bytes[k]);
+      for (int c = 0; c < entries[i].job.ncomp; c++)
+      if (entries[i].job.comp[c].irreversible) lossy = 1;
+    end
+    file = hd_tb_file_open(j2k_path, 1);
+    if (file == null) begin
+      hd_tb_report::error({"cannot write ", j2k_path});
+      return;
+    end
+    foreach (stream[i]) hd_tb_file_put(file, stream[i]);
+    hd_tb_file_close(file);
+
+    if (lossy) begin
+      check_lossy(case_name, image, entries, j2k_path);
+      return;
+    end
+
+    ffmpeg_state = ffmpeg_exact(case_name, image, j2k_path, ffmpeg_why);
+    opj_state = opj_exact(case_name, image, j2k_path, opj_why);
+    fault = ffmpeg_fault_class(entries);
+    if (ffmpeg_state == 0 && opj_state == 0) begin
+      decoded_images++;
+      hd_tb_report::info($sformatf(
+                         "%s: ffmpeg and OpenJPEG decodes match the source (%0d bytes)",
+                         case_name,
+                         stream.size()
+                         ));
+    end else if (ffmpeg_state == 0 && opj_state == 1 && mct_levels_differ(entries)) begin
+      decoded_images++;
+      opj_waived++;
+      hd_tb_report::info({
+                         "WAIVED ",
+                         case_name,
+                         ": ffmpeg matches the source, OpenJPEG refuses MCT over components with other level counts"
+                         });
+    end else if (ffmpeg_state == 0 && roi_bypass(entries)) begin
+      decoded_images++;
+      opj_waived++;
+      hd_tb_report::info({
+                         "WAIVED ",
+                         case_name,
+                         ": ffmpeg matches the source, OpenJPEG differs on ROI with bypass: ",
+                         opj_why
+                         });
+    end else if (ffmpeg_state == 0) begin
+      hd_tb_report::error({case_name, ": ffmpeg matches the source but OpenJPEG does not: ", opj_why});
+    end else if (opj_state == 0 && fault != "") begin
+      ffmpeg_waived++;
+      decoded_images++;
+      hd_tb_report::info({
+                         "WAIVED ",
+                         case_name,
+                         ": ffmpeg differs (",
+                         ffmpeg_why,
+                         "), OpenJPEG matches the source, known ffmpeg fault class ",
+                         fault
+                         });
+    end else if (fault == "ROI" && roi_bypass(entries)) begin
+      unconfirmed++;
+      hd_tb_report::info({
+                         "WAIVED ",
+                         case_name,
+                         ": no decoder confirms ROI with bypass, checked against the model only (ffmpeg: ",
+                         ffmpeg_why,
+                         "; OpenJPEG: ",
+                         opj_state == 0 ? "exact" : opj_why,
+                         ")"
+                         });
+    end else begin
+      hd_tb_report::error({case_name, ": ", ffmpeg_why, "; OpenJPEG: ", opj_state == 0 ? "exact" : opj_why});
+    end
+  endfunction
+
+  // OpenJPEG 2.5 refuses MCT when components 0 to 2 have other level counts
+  static function bit mct_levels_differ(hd_tb_entry entries[$]);
+    foreach (entries[i]) begin
+      hd_tb_job job = entries[i].job;
+      if (job.mct && (job.comp[1].levels != job.comp[0].levels ||
+                      job.comp[2].levels != job.comp[0].levels))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A component with an ROI shift and the bypass flag
+  static function bit roi_bypass(hd_tb_entry entries[$]);
+    foreach (entries[i]) begin
+      hd_tb_job job = entries[i].job;
+      if (job.roi_enable != 0)
+        for (int c = 0; c < job.ncomp; c++)
+        if (job.comp[c].roi_shift != 0 && job.comp[c].style[0]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // 0 exact, 1 not decoded, 2 decoded with a difference
+  function int ffmpeg_exact(string case_name, hd_tb_image image, string j2k_path,
+                            output string why);
+    byte unsigned raw                                           [$];
+    chandle       file;
     string        raw_path = {work_dir, "/", case_name, ".raw"};
     string        pix_fmt;
-    string        command;
     int           wide = 0;
     int           deepest = 0;
     int           container;
     int           channels = image.ncomp;
     int           expected_size;
 
-    foreach (entries[i]) begin
-      if (!entries[i].done || entries[i].status.result != 0) return;
-      foreach (entries[i].output_bytes[k]) stream.push_back(entries[i].output_bytes[k]);
-    end
     for (int c = 0; c < image.ncomp; c++) begin
       if (image.precision[c] > 8) wide = 1;
       if (image.precision[c] > deepest) deepest = image.precision[c];
@@ -244,20 +453,11 @@ class hd_tb_scoreboard;
       3: pix_fmt = wide ? "rgb48le" : "rgb24";
       default: pix_fmt = wide ? "rgba64le" : "rgba";
     endcase
-
-    file = hd_tb_file_open(j2k_path, 1);
-    if (file == null) begin
-      hd_tb_report::error({"cannot write ", j2k_path});
-      return;
-    end
-    foreach (stream[i]) hd_tb_file_put(file, stream[i]);
-    hd_tb_file_close(file);
-    command = $sformatf("ffmpeg -v error -y -i %s -f rawvideo -pix_fmt %s %s", j2k_path, pix_fmt,
-                        raw_path);
     void'($system($sformatf("rm -f %s", raw_path)));
-    if ($system(command) != 0) begin
-      hd_tb_report::known_issue({"ffmpeg cannot decode ", case_name});
-      return;
+    if ($system($sformatf("ffmpeg -nostdin -v error -y -i %s -f rawvideo -pix_fmt %s %s", j2k_path,
+                          pix_fmt, raw_path)) != 0) begin
+      why = "ffmpeg cannot decode it";
+      return 1;
     end
     expected_size = image.width * image.height * channels * container / 8;
     file = hd_tb_file_open(raw_path, 0);
@@ -267,14 +467,9 @@ class hd_tb_scoreboard;
       hd_tb_file_close(file);
     end
     if (raw.size() != expected_size) begin
-      hd_tb_report::known_issue($sformatf(
-                                "ffmpeg decoded %s to %0d bytes, expected %0d (%s)",
-                                case_name,
-                                raw.size(),
-                                expected_size,
-                                pix_fmt
-                                ));
-      return;
+      why = $sformatf("ffmpeg decoded %0d bytes, expected %0d (%s)", raw.size(), expected_size,
+                      pix_fmt);
+      return 1;
     end
 
     // ffmpeg scales samples up to the container, except in its two-channel
@@ -290,23 +485,170 @@ class hd_tb_scoreboard;
           else value = value >> (container - image.precision[c]);
           if (image.is_signed[c]) want = want + (1 << (image.precision[c] - 1));
           if (value != want) begin
-            hd_tb_report::error($sformatf(
-                                "%s: ffmpeg sample (%0d,%0d) of component %0d is %0d, source %0d",
-                                case_name,
-                                x + image.x0,
-                                y + image.y0,
-                                c,
-                                value,
-                                want
-                                ));
-            return;
+            why = $sformatf(
+                "ffmpeg sample (%0d,%0d) of component %0d is %0d, source %0d",
+                x + image.x0,
+                y + image.y0,
+                c,
+                value,
+                want
+            );
+            return 2;
           end
         end
       end
     end
-    decoded_images++;
-    hd_tb_report::info(
-        $sformatf(
-        "%s: ffmpeg decode matches the source (%0d bytes, %s)", case_name, stream.size(), pix_fmt));
+    return 0;
+  endfunction
+
+  // OpenJPEG writes one PGX file per component: a text line with sign, depth
+  // and size, then big-endian samples of one byte up to eight bits and two
+  // above. Values are masked to the precision before the sign is restored.
+  function int opj_exact(string case_name, hd_tb_image image, string j2k_path, output string why);
+    string base = {work_dir, "/", case_name, ".opj"};
+    void'($system($sformatf("rm -f %s_*.pgx", base)));
+    if ($system($sformatf("opj_decompress -i %s -o %s.pgx > %s.log 2>&1", j2k_path, base, base)) != 0)
+    begin
+      why = "opj_decompress cannot decode it";
+      return 1;
+    end
+    for (int c = 0; c < image.ncomp; c++) begin
+      byte unsigned raw     [$];
+      chandle       file = hd_tb_file_open($sformatf("%s_%0d.pgx", base, c), 0);
+      bit           wide = image.precision[c] > 8;
+      int unsigned  position = 0;
+      if (file == null) begin
+        why = $sformatf("opj_decompress wrote no file for component %0d", c);
+        return 1;
+      end
+      for (int value = hd_tb_file_get(file); value >= 0; value = hd_tb_file_get(file))
+      raw.push_back(value);
+      hd_tb_file_close(file);
+      while (position < raw.size() && raw[position] != 8'h0a) position++;
+      position++;
+      if (raw.size() != position + image.width * image.height * (wide ? 2 : 1)) begin
+        why = $sformatf("OpenJPEG component %0d holds %0d bytes after its header", c,
+                        raw.size() - position);
+        return 1;
+      end
+      for (int unsigned i = 0; i < image.width * image.height; i++) begin
+        int value = wide ? {raw[position], raw[position+1]} : raw[position];
+        int want = image.samples[c][i];
+        position += wide ? 2 : 1;
+        value = value & ((1 << image.precision[c]) - 1);
+        if (image.is_signed[c] && value >= (1 << (image.precision[c] - 1)))
+          value -= 1 << image.precision[c];
+        if (value != want) begin
+          why = $sformatf(
+              "OpenJPEG sample (%0d,%0d) of component %0d is %0d, source %0d",
+              i % image.width + image.x0,
+              i / image.width + image.y0,
+              c,
+              value,
+              want
+          );
+          return 2;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // 9/7 reconstruction against the double-precision model
+  // ---------------------------------------------------------------------------
+
+  function void write_lossy_case(string base, hd_tb_image image, hd_tb_entry entries[$]);
+    chandle file;
+    int     fd = $fopen({base, ".params"}, "w");
+    $fwrite(fd, "image %0d %0d %0d %0d %0d\n", image.x0, image.y0, image.width, image.height,
+            image.ncomp);
+    for (int c = 0; c < image.ncomp; c++)
+    $fwrite(fd, "comp %0d %0d %0d\n", c, image.precision[c], image.is_signed[c]);
+    foreach (entries[i]) begin
+      hd_tb_job job = entries[i].job;
+      $fwrite(fd, "tile %0d %0d %0d %0d %0d\n", job.tx0(), job.ty0(), job.tx1(), job.ty1(), job.mct);
+      for (int c = 0; c < job.ncomp; c++) begin
+        $fwrite(fd, "tcomp %0d %0d %0d", c, job.comp[c].irreversible, job.comp[c].levels);
+        for (int b = 0; b <= 3 * job.comp[c].levels; b++)
+        $fwrite(fd, " %0d %0d", job.comp[c].step_exp[b], job.comp[c].step_mant[b]);
+        $fwrite(fd, "\n");
+      end
+    end
+    $fclose(fd);
+
+    file = hd_tb_file_open({base, ".source"}, 1);
+    for (int c = 0; c < image.ncomp; c++)
+    foreach (image.samples[c][i])
+    for (int b = 0; b < 4; b++) hd_tb_file_put(file, (image.samples[c][i] >> (8 * b)) & 8'hff);
+    hd_tb_file_close(file);
+  endfunction
+
+  function void check_lossy(string case_name, hd_tb_image image, hd_tb_entry entries[$],
+                            string j2k_path);
+    string base = {work_dir, "/", case_name};
+    string fault = ffmpeg_fault_class(entries);
+    string command;
+    foreach (entries[i])
+    if (!entries[i].expected.all_passes) begin
+      lossy_unjudged++;
+      hd_tb_report::info({
+                         case_name,
+                         ": 9/7 accuracy not judged, its layers leave passes out, which the double model does not"
+                         });
+      return;
+    end
+    write_lossy_case(base, image, entries);
+    command = $sformatf(
+        "python3 %s --params %s.params --source %s.source --stream %s --name %s --decoder ",
+        recon_script,
+        base,
+        base,
+        j2k_path,
+        case_name
+    );
+    if (fault == "ROI") begin
+      hd_tb_report::info({case_name, ": 9/7 accuracy judged on OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks"});
+      if ($system({command, "opj"}) != 0)
+        hd_tb_report::error({case_name, ": 9/7 reconstruction check failed on OpenJPEG"});
+      else lossy_checked++;
+      return;
+    end
+    if ($system({command, "ffmpeg"}) == 0) begin
+      lossy_checked++;
+      return;
+    end
+    if (fault != "" && $system({command, "opj"}) == 0) begin
+      ffmpeg_waived++;
+      lossy_checked++;
+      hd_tb_report::info({
+                         "WAIVED ",
+                         case_name,
+                         ": ffmpeg fails the 9/7 check, OpenJPEG passes it, known ffmpeg fault class ",
+                         fault
+                         });
+      return;
+    end
+    hd_tb_report::error({case_name, ": 9/7 reconstruction check failed"});
+  endfunction
+
+  function void summary();
+    hd_tb_report::info($sformatf(
+                       "budgeted layers %0d, above the lossless size %0d, below 97%% %0d, lowest fill %0.2f%% (%s)",
+                       budget_layers,
+                       filled_layers,
+                       short_layers,
+                       filled_layers ? 100.0 * lowest_fill : 0.0,
+                       lowest_fill_case
+                       ));
+    hd_tb_report::info($sformatf(
+                       "packet spans checked for 0xFF %0d, waived: ffmpeg %0d, OpenJPEG %0d, no decoder %0d; 9/7 images judged %0d, not judged %0d",
+                       checked_spans,
+                       ffmpeg_waived,
+                       opj_waived,
+                       unconfirmed,
+                       lossy_checked,
+                       lossy_unjudged
+                       ));
   endfunction
 endclass

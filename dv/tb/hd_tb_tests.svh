@@ -628,6 +628,258 @@ class hd_tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Constrained random
+  // ---------------------------------------------------------------------------
+
+  // Places an image, expands it into tiles and gives each tile its own
+  // coding changes, ROI and budgets
+  function void prepare_image(hd_tb_random_job rj, string name, ref hd_tb_job jobs[$],
+                              ref int first[$], ref string names[$], ref hd_tb_image images[$]);
+    hd_tb_job   base = rj.make_template(name);
+    hd_tb_job   own  [$];
+    hd_tb_image image = env.gen.make_image(base, rj.kind, real'(rj.noise));
+    env.gen.place_image(base, image, env.mem);
+    env.gen.expand(base, own);
+    foreach (own[t]) begin
+      if (t > 0) rj.vary_tile(own[t]);
+      rj.set_roi(own[t]);
+    end
+    if (rj.budget_kind != BUDGET_NONE) begin
+      env.measure_full(own);
+      foreach (own[t]) rj.set_budgets(own[t]);
+    end
+    hd_tb_report::info({"image ", name, ": ", rj.describe(), " | ", base.describe()});
+    foreach (own[t]) begin
+      hd_tb_report::info($sformatf(
+                         "  tile %0d: prog %0d layers %0d sop %0d eph %0d tp %0d roi %h budgets %p",
+                         own[t].tile_index(),
+                         own[t].prog,
+                         own[t].layers,
+                         own[t].sop,
+                         own[t].eph,
+                         own[t].tp_split,
+                         own[t].roi_enable,
+                         own[t].budget
+                         ));
+    end
+    first.push_back(jobs.size());
+    names.push_back(name);
+    images.push_back(image);
+    foreach (own[t]) jobs.push_back(own[t]);
+  endfunction
+
+  // One randomize() call per image; all images through the queue at once
+  task test_constrained();
+    hd_tb_random_job rj = new(env.limits);
+    hd_tb_job        jobs  [$];
+    int              first [$];
+    string           names [$];
+    hd_tb_image      images[$];
+    process          proc;
+    int              count = 4;
+    int              value;
+
+    env.init();
+    void'($value$plusargs("images=%d", count));
+    if ($value$plusargs("tile_max=%d", value)) rj.tile_max = value;
+    if ($value$plusargs("samples_max=%d", value)) rj.samples_max = value;
+    if (env.rng.chance(50)) env.dram_cfg.randomize_knobs(env.rng);
+    env.apb.gap_pct = env.rng.range(0, 20);
+    hd_tb_report::info({"DRAM ", env.dram_cfg.describe()});
+    // the simulator draws dist ranges from the process generator and solves
+    // from the object's, so both take the seed
+    rj.srandom(seed);
+    proc = process::self();
+    proc.srandom(seed);
+    for (int i = 0; i < count; i++) begin
+      // the simulator's randomize() fails now and then on constraints that
+      // hold; such an image is drawn again
+      int tries = 1;
+      while (!rj.randomize()) begin
+        if (tries == 8) begin
+          hd_tb_report::error($sformatf("randomize() failed %0d times for image %0d", tries, i));
+          return;
+        end
+        tries++;
+      end
+      if (tries > 1) hd_tb_report::info($sformatf("image %0d randomized at try %0d", i, tries));
+      prepare_image(rj, $sformatf("c%0d_%0d", seed, i), jobs, first, names, images);
+    end
+    env.run_prepared(jobs, first, names, images);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Corner cases of the requirements
+  // ---------------------------------------------------------------------------
+
+  // Band extent from the tile extent, level nb and band offset
+  static function int band_extent(int t0, int t1, int nb, int offset);
+    longint lo = (longint'(t0) - (longint'(offset) << (nb - 1)) + (longint'(1) << nb) - 1) >>> nb;
+    longint hi = (longint'(t1) - (longint'(offset) << (nb - 1)) + (longint'(1) << nb) - 1) >>> nb;
+    return int'(hi - lo);
+  endfunction
+
+  // Narrow tiles at odd origins over five levels: some high bands are one
+  // sample wide and some hold nothing
+  task test_corner_subbands();
+    hd_tb_job   base_jobs[$];
+    hd_tb_image images   [$];
+    int         origins  [6] = '{1, 3, 7, 31, 33, 63};
+    int         widths   [4] = '{1, 2, 3, 5};
+    int         empty = 0;
+    int         single = 0;
+    env.init();
+    for (int i = 0; i < 8; i++) begin
+      int levels = env.limits.levels_max;
+      int x0 = origins[env.rng.range(0, 5)];
+      int y0 = origins[env.rng.range(0, 5)];
+      int width = widths[i%4];
+      int height = (i < 4) ? env.rng.range(1, 9) : widths[env.rng.range(0, 3)];
+      hd_tb_job job = lossless_job($sformatf("subbands_%0d", i), 1, env.rng.range(4, 16),
+                                   env.rng.chance(30), levels, 2, 2);
+      one_tile(job, x0, y0, width, height);
+      for (int nb = 1; nb <= levels; nb++) begin
+        int wide = band_extent(x0, x0 + width, nb, 1);
+        if (wide == 0) empty++;
+        if (wide == 1) single++;
+      end
+      base_jobs.push_back(job);
+      images.push_back(env.gen.make_image(job, IMG_NOISE));
+    end
+    if (empty == 0 || single == 0)
+      hd_tb_report::error($sformatf(
+                          "stimulus gives %0d empty and %0d one-wide high bands", empty, single));
+    hd_tb_report::info($sformatf("%0d empty and %0d one-wide high bands", empty, single));
+    env.run_images(base_jobs, images);
+  endtask
+
+  // A termination whose carry turns byte B into a stuffed 0xFF. Candidate
+  // tiles are coded by a model of their own until one has that event, with
+  // terminate-all first and the default style second.
+  task test_corner_carry();
+    hd_tb_job   base_jobs[$];
+    hd_tb_image images   [$];
+    env.init();
+    for (int round = 0; round < 2; round++) begin
+      bit found = 0;
+      for (int attempt = 0; attempt < 1000 && !found; attempt++) begin
+        hd_tb_job   job = lossless_job($sformatf("carry_%0d", round), 1, env.rng.range(6, 12), 0,
+                                       env.rng.range(0, 2), 2, env.rng.range(2, 3));
+        hd_tb_image image;
+        hd_tb_job   probe_jobs[$];
+        int         flushes_before = hd_model_pkg::hd_model_mq::carry_stuffed_flushes;
+        job.comp[0].style = (round == 0) ? 6'h04 : 6'h00;
+        one_tile(job, env.rng.range(0, 7), env.rng.range(0, 7), env.rng.range(4, 24),
+                 env.rng.range(4, 24));
+        image = env.gen.make_image(job, IMG_NOISE);
+        env.gen.place_image(job, image, env.mem);
+        env.gen.expand(job, probe_jobs);
+        env.measure_full(probe_jobs);
+        if (hd_model_pkg::hd_model_mq::carry_stuffed_flushes > flushes_before) begin
+          found = 1;
+          hd_tb_report::info($sformatf("carry into a stuffed 0xFF at termination after %0d tries",
+                                       attempt + 1));
+          base_jobs.push_back(job);
+          images.push_back(image);
+        end
+      end
+      if (!found) hd_tb_report::error($sformatf("no carry into a stuffed 0xFF found in round %0d", round));
+    end
+    env.run_images(base_jobs, images);
+  endtask
+
+  // Blocks with no one bit beside blocks that code every plane, at the
+  // largest ROI shift the plane limit allows
+  task test_corner_roi_planes();
+    for (int round = 0; round < 2; round++) begin
+      hd_tb_job   job = lossless_job($sformatf("roi_planes_%0d", round), 1, 16, 0,
+                                     round == 0 ? 0 : 2, 3, 3);
+      hd_tb_image image;
+      hd_model_pkg::hd_model_tile tile;
+      int         mb;
+      int         silent = 0;
+      int         full = 0;
+      if (round == 0) env.init();
+
+      // One guard bit, so the top plane of an extreme sample is coded
+      job.comp[0].guard = 1;
+      one_tile(job, 0, 0, 32, 16);
+      image = env.gen.make_image(job, IMG_NOISE);
+      for (int y = 0; y < 16; y++)
+      for (int x = 0; x < 32; x++) begin
+        if (x < 16) image.samples[0][y*32+x] = 32768;
+        else if (x < 22 || (x + y) % 5 == 0) image.samples[0][y*32+x] = 0;
+      end
+      mb = hd_tb_random_job::largest_mb(job, 0);
+      job.comp[0].roi_shift = (50 - mb > 31) ? 31 : 50 - mb;
+      job.roi_enable = 4'b0001;
+      job.roi_rect[0] = '{16, 0, 32, 16};
+      hd_tb_report::info($sformatf("largest Mb %0d, ROI shift %0d", mb, job.comp[0].roi_shift));
+      env.run_image(job, image);
+      tile = env.model.model.tile;
+      foreach (tile.blocks[k]) begin
+        if (tile.blocks[k].passes == 0) silent++;
+        if (tile.blocks[k].passes > 0 && tile.blocks[k].zero_planes == 0) full++;
+      end
+      hd_tb_report::info($sformatf("%0d blocks without a one bit, %0d coding every plane", silent,
+                                   full));
+      if (silent == 0 || full == 0) hd_tb_report::error("ROI plane stimulus misses its corner");
+    end
+  endtask
+
+  // A first-layer budget below the SOT and SOD bytes, later layers tight and
+  // the last one open, so the codestream still decodes exactly
+  task test_corner_tiny_budget();
+    env.init();
+    for (int round = 0; round < 3; round++) begin
+      hd_tb_job   job = lossless_job($sformatf("tiny_budget_%0d", round), 3, 8, 0, 2, 4, 4);
+      hd_tb_job   jobs[$];
+      hd_tb_entry entries[$];
+      hd_tb_image image;
+      job.mct = 1;
+      job.layers = 3;
+      job.prog = round % 5;
+      job.sop = (round == 1);
+      job.eph = (round >= 1);
+      job.tp_split = (round == 2);
+      one_tile(job, 5, 3, 40, 24);
+      image = env.gen.make_image(job, IMG_SMOOTH, 12.0);
+      env.gen.place_image(job, image, env.mem);
+      env.gen.expand(job, jobs);
+      env.measure_full(jobs);
+      jobs[0].budget[0] = env.rng.range(1, 13);
+      jobs[0].budget[1] = int'(jobs[0].full_bytes[1] / 2);
+      jobs[0].budget[2] = 0;
+      hd_tb_report::info($sformatf("budgets %0d, %0d, open; lossless %0d", jobs[0].budget[0],
+                                   jobs[0].budget[1], jobs[0].full_bytes[2]));
+      env.run_jobs(jobs, entries);
+      if (!entries[0].expected.flags[0])
+        hd_tb_report::error("the model does not report BUDGET_IMPOSSIBLE for the tiny budget");
+      env.scoreboard.decode_image(job.name, image, entries);
+    end
+  endtask
+
+  // Codestream write responses held for thousands of clocks while the next
+  // tiles are coded; lane writes must go on meanwhile
+  task test_output_hold();
+    hd_tb_job job = lossless_job("output_hold", 3, 10, 0, 3, 4, 4);
+    int hold = 3000;
+    env.init();
+    void'($value$plusargs("output_hold=%d", hold));
+    env.dram_cfg.slow_write_id = 16;
+    env.dram_cfg.slow_write_latency = hold;
+    job.mct = 1;
+    env.gen.tiled(job, 40, 40, 2, 2);
+    env.run_image(job, env.gen.make_image(job, IMG_NOISE));
+    hd_tb_report::info($sformatf(
+                       "%0d lane write bursts accepted while a codestream response was held",
+                       env.b_slave.overlap_writes
+                       ));
+    if (env.b_slave.overlap_writes == 0)
+      hd_tb_report::error("no lane wrote while the codestream writer was held");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Model against ffmpeg, without the encoder
   // ---------------------------------------------------------------------------
 
@@ -666,15 +918,59 @@ class hd_tb_tests;
     end
   endtask
 
+  // The model's codestreams of the three ffmpeg fault classes, decoded by
+  // both decoders without the encoder
+  task test_model_decoders();
+    env.init();
+    for (int i = 0; i < 12; i++) begin
+      hd_tb_job job = env.gen.random_template($sformatf("decoders_%0d", i));
+      job.ncomp = 1;
+      job.mct = 0;
+      case (i % 3)
+        0: begin
+          int mb;
+          job.comp[0].levels = env.rng.range(1, env.limits.levels_max);
+          mb = hd_tb_random_job::largest_mb(job, 0);
+          job.comp[0].roi_shift = mb;
+          job.roi_enable = 4'b0001;
+          job.roi_rect[0] = '{0, 0, env.rng.range(1, 20), env.rng.range(1, 20)};
+          job.comp[0].style = env.rng.range(0, 63);
+          job.comp[0].style[0] = (i % 2 == 0);
+        end
+        1: begin
+          job.prog = 4;
+          for (int r = 0; r < 6; r++) begin
+            job.comp[0].ppx[r] = env.rng.range(r == 0 ? 0 : 1, 4);
+            job.comp[0].ppy[r] = env.rng.range(r == 0 ? 0 : 1, 4);
+          end
+        end
+        default: begin
+          job.prog = 2;
+          job.ncomp = 2;
+          job.comp[1].precision = job.comp[0].precision;
+          job.comp[1].is_signed = job.comp[0].is_signed;
+          job.comp[0].levels = env.limits.levels_max;
+          job.comp[1].levels = 1;
+          job.comp[1].xcb = 3;
+          job.comp[1].ycb = 3;
+          env.gen.single_tile(job, env.rng.range(3, 12), 2);
+        end
+      endcase
+      model_decode(job, env.gen.make_image(job, hd_tb_image_kind_e'(env.rng.range(0, 4)), 20.0));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Performance
   // ---------------------------------------------------------------------------
 
-  // 256 x 256 three-component 12-bit tiles, 64x64 blocks, five levels
-  task test_perf_lossless();
+  // 256 x 256 three-component 12-bit tiles, five levels, measured after the
+  // first tile. The 9/7 case uses ICT, steps of one unit at the band's gain
+  // and sixteen budgeted layers spaced by about 0.4 octaves.
+  task run_perf(string name, bit lossy, int block_log2);
     hd_tb_job jobs[$];
     hd_tb_entry entries[$];
-    hd_tb_job base_job = lossless_job("perf", 3, 12, 0, 5, 6, 6);
+    hd_tb_job base_job = lossless_job(name, 3, 12, 0, 5, block_log2, block_log2);
     hd_tb_image image;
     bit [31:0] cycles, coding, mq_active, lane_busy, tiles;
     int tile_count = 4;
@@ -682,9 +978,9 @@ class hd_tb_tests;
     longint pairs = 0;
 
     env.init();
-    if (!env.max_cycles_given) env.max_cycles = 20_000_000;
+    if (!env.max_cycles_given) env.max_cycles = 40_000_000;
     // A target tile takes about 200,000 clocks in the front stage alone
-    env.stall_cycles = 1_000_000;
+    env.stall_cycles = 2_000_000;
     base_job.mct = 1;
     env.gen.offset_max = 0;
     base_job.xosiz = 0;
@@ -696,11 +992,29 @@ class hd_tb_tests;
     base_job.xsiz = 256 * tile_count;
     base_job.ysiz = 256;
     base_job.count_tiles();
+    if (lossy) begin
+      base_job.layers = 16;
+      for (int c = 0; c < 3; c++) begin
+        base_job.comp[c].irreversible = 1;
+        for (int b = 0; b < 16; b++) begin
+          base_job.comp[c].step_exp[b]  = 12 + hd_tb_random_job::band_gain(b);
+          base_job.comp[c].step_mant[b] = 0;
+        end
+      end
+    end
     void'($value$plusargs("perf_noise=%f", noise));
     env.model.count_pairs = 1;
     image = env.gen.make_image(base_job, IMG_SMOOTH, noise);
     env.gen.place_image(base_job, image, env.mem);
     env.gen.expand(base_job, jobs);
+    if (lossy) begin
+      env.measure_full(jobs);
+      foreach (jobs[t])
+      for (int l = 0; l < 16; l++)
+      jobs[t].budget[l] = int'(0.95 * real'(jobs[t].full_bytes[15]) * (2.0 ** (-0.4 * (15 - l))));
+      hd_tb_report::info($sformatf("tile 0 budgets %p, lossless %0d", jobs[0].budget,
+                                   jobs[0].full_bytes[15]));
+    end
 
     // counters start when the first tile completes
     fork
@@ -717,11 +1031,11 @@ class hd_tb_tests;
     env.regs.read(REG_PERF_LANE_BUSY, lane_busy);
     env.regs.read(REG_PERF_TILES, tiles);
     $display(
-        "PERF cycles_per_sample=%0.3f mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d",
-        real'(cycles) / (real'(base_job.samples()) * (tile_count - 1)),
+        "PERF %s cycles_per_sample=%0.3f mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d",
+        name, real'(cycles) / (real'(base_job.samples()) * (tile_count - 1)),
         real'(mq_active) / (real'(coding) * env.limits.coders + 1e-9),
         real'(pairs) / (real'(base_job.samples()) * tile_count), tiles, coding, lane_busy);
-    env.scoreboard.decode_image("perf", image, entries);
+    env.scoreboard.decode_image(name, image, entries);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -747,8 +1061,17 @@ class hd_tb_tests;
       "multi_tile":        test_multi_tile();
       "images":            test_images();
       "output_stall":      test_output_stall();
-      "perf_lossless":     test_perf_lossless();
+      "perf_lossless":     run_perf("perf_lossless", 0, 6);
+      "perf_lossy":        run_perf("perf_lossy", 1, 6);
+      "perf_cb32":         run_perf("perf_cb32", 1, 5);
       "model_ffmpeg":      test_model_ffmpeg();
+      "model_decoders":    test_model_decoders();
+      "constrained":       test_constrained();
+      "corner_subbands":   test_corner_subbands();
+      "corner_carry":      test_corner_carry();
+      "corner_roi_planes": test_corner_roi_planes();
+      "corner_tiny_budget": test_corner_tiny_budget();
+      "output_hold":       test_output_hold();
       default:             hd_tb_report::error({"unknown test ", name});
     endcase
     env.wait_cycles(20);

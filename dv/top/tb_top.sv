@@ -3,15 +3,15 @@
 // Top-level testbench of the encoder
 // =============================================================================
 
-module tb_top;
+module tb_top #(
+    parameter int NUM_CODERS  = 16,
+    parameter int CB_MAX_LOG2 = 6,
+    parameter int LEVELS_MAX  = 5
+);
 
   timeunit 1ns; timeprecision 1ps;
 
   import hd_tb_pkg::*;
-
-  localparam int NUM_CODERS = 16;
-  localparam int CB_MAX_LOG2 = 6;
-  localparam int LEVELS_MAX = 5;
 
   // ---------------------------------------------------------------------------
   // Clock and buses
@@ -162,7 +162,7 @@ module tb_top;
     void'($value$plusargs("test=%s", name));
 
     // the performance run needs far more than a regular test
-    cpu_seconds = (name == "perf_lossless") ? 1800 : 120;
+    cpu_seconds = (name.substr(0, 3) == "perf") ? 3600 : 120;
     void'($value$plusargs("cpu_limit=%d", cpu_seconds));
     hd_tb_cpu_limit(cpu_seconds);
     if ($test$plusargs("verbose")) hd_tb_report::verbose = 1;
@@ -173,6 +173,8 @@ module tb_top;
     // Codestreams and decoded images go to a folder of this run's own, so
     // tests running side by side never share a file.
     work_dir = $sformatf("build/tb_top/%s_s%0d", name, seed);
+    if (NUM_CODERS != 16 || CB_MAX_LOG2 != 6 || LEVELS_MAX != 5)
+      work_dir = $sformatf("%s_c%0d_b%0d_l%0d", work_dir, NUM_CODERS, CB_MAX_LOG2, LEVELS_MAX);
     void'($value$plusargs("work_dir=%s", work_dir));
     void'($system({"mkdir -p ", work_dir}));
     env.scoreboard.work_dir = work_dir;

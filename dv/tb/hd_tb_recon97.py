@@ -1,0 +1,360 @@
+#!/usr/bin/env python3
+# =============================================================================
+# hd_tb_recon97.py
+# Double-precision 9/7 and ICT reference reconstruction
+# =============================================================================
+import argparse
+import math
+import subprocess
+import sys
+
+import numpy as np
+
+ALPHA = -1.586134342059924
+BETA = -0.052980118572961
+GAMMA = 0.882911075530934
+DELTA = 0.443506852043971
+K = 1.230174104914001
+
+ICT = np.array([[0.299, 0.587, 0.114],
+                [-0.168736, -0.331264, 0.5],
+                [0.5, -0.418688, -0.081312]])
+
+LIMIT_DB = 0.2
+
+# The rule is judged where quantization decides the error: at least 256
+# samples, and a double-model error of at least one LSB squared, twelve
+# times the output rounding error. Below that the decoders' own arithmetic
+# decides it (ffmpeg and OpenJPEG differ by more than 2 dB near 90 dB).
+JUDGE_SAMPLES = 256
+JUDGE_MSE = 1.0
+EXTEND = 8
+
+
+# -----------------------------------------------------------------------------
+# Job description written by the testbench
+# -----------------------------------------------------------------------------
+
+class Component:
+    def __init__(self, precision, is_signed):
+        self.precision = precision
+        self.is_signed = is_signed
+
+
+class TileComponent:
+    def __init__(self, irreversible, levels, steps):
+        self.irreversible = irreversible
+        self.levels = levels
+        self.steps = steps
+
+
+class Tile:
+    def __init__(self, x0, y0, x1, y1, mct):
+        self.x0, self.y0, self.x1, self.y1 = x0, y0, x1, y1
+        self.mct = mct
+        self.comps = []
+
+
+def read_params(path):
+    image = {}
+    comps = []
+    tiles = []
+    with open(path) as fh:
+        for line in fh:
+            words = line.split()
+            if not words:
+                continue
+            values = [int(w) for w in words[1:]]
+            if words[0] == "image":
+                image = dict(zip(("x0", "y0", "width", "height", "ncomp"), values))
+            elif words[0] == "comp":
+                comps.append(Component(values[1], values[2]))
+            elif words[0] == "tile":
+                tiles.append(Tile(*values[:5]))
+            elif words[0] == "tcomp":
+                irreversible, levels = values[1], values[2]
+                pairs = values[3:]
+                steps = [(pairs[2 * b], pairs[2 * b + 1]) for b in range(len(pairs) // 2)]
+                tiles[-1].comps.append(TileComponent(irreversible, levels, steps))
+    return image, comps, tiles
+
+
+# -----------------------------------------------------------------------------
+# One-dimensional lifting with whole-sample symmetric extension
+# -----------------------------------------------------------------------------
+
+def extended(signal, start):
+    count = len(signal)
+    coords = np.arange(start - EXTEND, start + count + EXTEND)
+    offset = coords - start
+    if count == 1:
+        index = np.zeros(len(coords), dtype=int)
+    else:
+        period = 2 * (count - 1)
+        index = np.mod(offset, period)
+        index = np.where(index > count - 1, period - index, index)
+    return signal[index].astype(float), np.mod(coords, 2)
+
+
+def lift(y, parity, odd, coefficient):
+    inner = np.arange(1, len(y) - 1)
+    inner = inner[parity[inner] == odd]
+    y[inner] += coefficient * (y[inner - 1] + y[inner + 1])
+
+
+def forward_1d(signal, start):
+    if len(signal) <= 1:
+        return signal.astype(float)
+    y, parity = extended(signal, start)
+    lift(y, parity, 1, ALPHA)
+    lift(y, parity, 0, BETA)
+    lift(y, parity, 1, GAMMA)
+    lift(y, parity, 0, DELTA)
+    y[parity == 0] *= 1.0 / K
+    y[parity == 1] *= K / 2.0
+    return y[EXTEND:EXTEND + len(signal)]
+
+
+def inverse_1d(signal, start):
+    if len(signal) <= 1:
+        return signal.astype(float)
+    y, parity = extended(signal, start)
+    y[parity == 0] *= K
+    y[parity == 1] *= 2.0 / K
+    lift(y, parity, 0, -DELTA)
+    lift(y, parity, 1, -GAMMA)
+    lift(y, parity, 0, -BETA)
+    lift(y, parity, 1, -ALPHA)
+    return y[EXTEND:EXTEND + len(signal)]
+
+
+# -----------------------------------------------------------------------------
+# Tile-component transform, quantization and reconstruction
+# -----------------------------------------------------------------------------
+
+def ceil_div(value, shift):
+    return -((-value) >> shift)
+
+
+def band_index(levels, level, orientation):
+    resolution = levels - level + 1
+    return orientation + 3 * (resolution - 1)
+
+
+def step_size(precision, step):
+    exponent, mantissa = step
+    return 2.0 ** (precision - exponent) * (1.0 + mantissa / 2048.0)
+
+
+def quantize(values, delta):
+    magnitude = np.floor(np.abs(values) / delta)
+    index = np.sign(values) * magnitude
+    return np.where(index == 0, 0.0, np.sign(index) * (np.abs(index) + 0.5) * delta)
+
+
+def reconstruct(plane, x0, y0, tcomp, precision):
+    current = plane.astype(float)
+    u0, v0 = x0, y0
+    u1, v1 = x0 + current.shape[1], y0 + current.shape[0]
+    stack = []
+    for level in range(1, tcomp.levels + 1):
+        if u1 <= u0 or v1 <= v0:
+            break
+        whole = current
+        for col in range(whole.shape[1]):
+            whole[:, col] = forward_1d(whole[:, col], v0)
+        for row in range(whole.shape[0]):
+            whole[row, :] = forward_1d(whole[row, :], u0)
+        rows_low = np.mod(np.arange(v0, v1), 2) == 0
+        cols_low = np.mod(np.arange(u0, u1), 2) == 0
+        bands = ((rows_low, ~cols_low), (~rows_low, cols_low), (~rows_low, ~cols_low))
+        for orientation, (rows, cols) in enumerate(bands, 1):
+            step = tcomp.steps[band_index(tcomp.levels, level, orientation)]
+            whole[np.ix_(rows, cols)] = quantize(whole[np.ix_(rows, cols)], step_size(precision, step))
+        stack.append((u0, v0, u1, v1, whole))
+        current = whole[np.ix_(rows_low, cols_low)].copy()
+        u0, v0, u1, v1 = ceil_div(u0, 1), ceil_div(v0, 1), ceil_div(u1, 1), ceil_div(v1, 1)
+    if current.size:
+        current = quantize(current, step_size(precision, tcomp.steps[0]))
+
+    for u0, v0, u1, v1, whole in reversed(stack):
+        rows_low = np.mod(np.arange(v0, v1), 2) == 0
+        cols_low = np.mod(np.arange(u0, u1), 2) == 0
+        whole[np.ix_(rows_low, cols_low)] = current
+        for row in range(whole.shape[0]):
+            whole[row, :] = inverse_1d(whole[row, :], u0)
+        for col in range(whole.shape[1]):
+            whole[:, col] = inverse_1d(whole[:, col], v0)
+        current = whole
+    return current
+
+
+def model_image(image, comps, tiles, source):
+    result = source.astype(float).copy()
+    for tile in tiles:
+        rows = slice(tile.y0 - image["y0"], tile.y1 - image["y0"])
+        cols = slice(tile.x0 - image["x0"], tile.x1 - image["x0"])
+        planes = []
+        for c, comp in enumerate(comps):
+            plane = source[c, rows, cols].astype(float)
+            if not comp.is_signed:
+                plane -= 2.0 ** (comp.precision - 1)
+            planes.append(plane)
+        ict = tile.mct and len(comps) >= 3 and tile.comps[0].irreversible
+        if ict:
+            stacked = np.tensordot(ICT, np.stack(planes[:3]), axes=1)
+            planes[:3] = list(stacked)
+        out = []
+        for c, comp in enumerate(comps):
+            tcomp = tile.comps[c]
+            if tcomp.irreversible:
+                out.append(reconstruct(planes[c], tile.x0, tile.y0, tcomp, comp.precision))
+            else:
+                out.append(planes[c])
+        if ict:
+            stacked = np.tensordot(np.linalg.inv(ICT), np.stack(out[:3]), axes=1)
+            out[:3] = list(stacked)
+        for c, comp in enumerate(comps):
+            if not tile.comps[c].irreversible:
+                continue
+            value = out[c]
+            if not comp.is_signed:
+                value = value + 2.0 ** (comp.precision - 1)
+                low, high = 0, 2 ** comp.precision - 1
+            else:
+                low, high = -(2 ** (comp.precision - 1)), 2 ** (comp.precision - 1) - 1
+            result[c, rows, cols] = np.clip(np.floor(value + 0.5), low, high)
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Decoders
+# -----------------------------------------------------------------------------
+
+def decode_ffmpeg(stream, image, comps, work):
+    ncomp = image["ncomp"]
+    wide = any(c.precision > 8 for c in comps)
+    deepest = max(c.precision for c in comps)
+    formats = {1: ("gray", "gray16le"), 2: ("ya8", "ya16le"), 3: ("rgb24", "rgb48le"),
+               4: ("rgba", "rgba64le")}
+    pix_fmt = formats[ncomp][1 if wide else 0]
+    raw = work + ".ffmpeg.raw"
+    run = subprocess.run(["ffmpeg", "-nostdin", "-v", "error", "-y", "-i", stream,
+                          "-f", "rawvideo", "-pix_fmt", pix_fmt, raw], capture_output=True)
+    if run.returncode != 0:
+        return None, "ffmpeg exit %d: %s" % (run.returncode, run.stderr.decode(errors="replace").strip())
+    data = np.fromfile(raw, dtype="<u2" if wide else "u1")
+    expected = image["width"] * image["height"] * ncomp
+    if data.size != expected:
+        return None, "ffmpeg gave %d samples, expected %d" % (data.size, expected)
+    data = data.reshape(image["height"], image["width"], ncomp).astype(np.int64)
+    out = np.zeros((ncomp, image["height"], image["width"]), dtype=np.int64)
+    container = 16 if wide else 8
+    for c, comp in enumerate(comps):
+        shift = (deepest if (wide and ncomp == 2) else container) - comp.precision
+        value = data[:, :, c] >> shift
+        if comp.is_signed:
+            value = value - 2 ** (comp.precision - 1)
+        out[c] = value
+    return out, ""
+
+
+# OpenJPEG writes one PGX file per component: a text line with sign, depth
+# and size, then big-endian samples of one byte up to eight bits and two
+# above. Values are masked to the precision before the sign is restored.
+def decode_opj(stream, image, comps, work):
+    base = work + ".opj"
+    run = subprocess.run(["opj_decompress", "-i", stream, "-o", base + ".pgx"], capture_output=True)
+    if run.returncode != 0:
+        return None, "opj_decompress exit %d" % run.returncode
+    out = np.zeros((image["ncomp"], image["height"], image["width"]), dtype=np.int64)
+    count = image["width"] * image["height"]
+    for c, comp in enumerate(comps):
+        try:
+            blob = open("%s_%d.pgx" % (base, c), "rb").read()
+        except OSError:
+            return None, "opj_decompress wrote no file for component %d" % c
+        header, _, data = blob.partition(b"\n")
+        size = 1 if comp.precision <= 8 else 2
+        if len(data) != count * size:
+            return None, "component %d holds %d bytes, expected %d" % (c, len(data), count * size)
+        plane = np.frombuffer(data, dtype=">u" + str(size)).astype(np.int64)
+        plane &= (1 << comp.precision) - 1
+        if comp.is_signed:
+            plane = np.where(plane >= 1 << (comp.precision - 1), plane - (1 << comp.precision), plane)
+        out[c] = plane.reshape(image["height"], image["width"])
+    return out, ""
+
+
+def mse(reference, value):
+    return float(np.mean((reference.astype(float) - value.astype(float)) ** 2))
+
+
+def psnr(error, precision):
+    peak = float(2 ** precision - 1)
+    if error == 0:
+        return math.inf
+    return 10.0 * math.log10(peak * peak / error)
+
+
+# -----------------------------------------------------------------------------
+# Check
+# -----------------------------------------------------------------------------
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--params", required=True)
+    ap.add_argument("--source", required=True)
+    ap.add_argument("--stream", required=True)
+    ap.add_argument("--decoder", choices=("ffmpeg", "opj"), default="ffmpeg")
+    ap.add_argument("--name", default="image")
+    opts = ap.parse_args()
+
+    image, comps, tiles = read_params(opts.params)
+    count = image["ncomp"] * image["height"] * image["width"]
+    source = np.fromfile(opts.source, dtype="<i4")
+    if source.size != count:
+        print("RECON97 ERROR %s: source holds %d samples, expected %d" % (opts.name, source.size, count))
+        return 2
+    source = source.reshape(image["ncomp"], image["height"], image["width"])
+    decode = decode_ffmpeg if opts.decoder == "ffmpeg" else decode_opj
+    decoded, why = decode(opts.stream, image, comps, opts.stream[:-4])
+    if decoded is None:
+        print("RECON97 ERROR %s: %s" % (opts.name, why))
+        return 1
+    model = model_image(image, comps, tiles, source)
+
+    failed = False
+    for c, comp in enumerate(comps):
+        irreversible = any(t.comps[c].irreversible for t in tiles)
+        if not irreversible:
+            if not np.array_equal(decoded[c], source[c]):
+                print("RECON97 FAIL %s comp %d: reversible component differs from the source"
+                      % (opts.name, c))
+                failed = True
+            continue
+        model_mse = mse(source[c], model[c])
+        model_db = psnr(model_mse, comp.precision)
+        decoded_db = psnr(mse(source[c], decoded[c]), comp.precision)
+        if math.isinf(model_db) and math.isinf(decoded_db):
+            margin = 0.0
+        elif math.isinf(model_db) or math.isinf(decoded_db):
+            margin = math.inf
+        else:
+            margin = abs(decoded_db - model_db)
+        verdict = "ok"
+        if source[c].size < JUDGE_SAMPLES:
+            verdict = "not judged, %d samples" % source[c].size
+        elif model_mse < JUDGE_MSE:
+            verdict = "not judged, model error %.3f LSB^2" % model_mse
+        elif margin > LIMIT_DB:
+            verdict = "FAIL"
+            failed = True
+        print("RECON97 %s comp %d %s: %d-bit, %d samples, %s %.3f dB, model %.3f dB, "
+              "difference %.3f dB, %s" % (opts.name, c, opts.decoder, comp.precision, source[c].size,
+                                          opts.decoder, decoded_db, model_db, margin, verdict))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
