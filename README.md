@@ -34,17 +34,22 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
   5/3 and 9/7 over up to five levels, rows lifted vertically first.
 - Deadzone quantizer (reversible and irreversible), ROI flag, and code-block
   layout in DRAM with readiness reports per block row.
-- Code-block scheduler with a 32-entry reorder buffer and least-loaded
-  dispatch to 4 to 16 lanes.
+- Code-block scheduler with a 32-entry reorder buffer, a two-entry queue per
+  lane and least-loaded dispatch to 4 to 16 lanes. A lane's next block is
+  fetched and started while the previous one finishes its pass table.
 - Pass-parallel bit-plane coder with run mode and all six code-block style
-  flags, an MQ coder with exact pass lengths, and a convex-hull unit writing
-  pass tables.
+  flags, an MQ coder with exact pass lengths, and a convex-hull unit with two
+  pass-table buffers.
 - Rate allocation by 16-step bisection with exact header dry runs and
-  effective budgets; all five progression orders over precincts; SOP and EPH;
-  SIZ, COD, COC, QCD, QCC, RGN, SOT, SOD and EOC with tile-header rules for
-  later tiles; tile-part split.
-- Not built yet: the two fill steps of the rate allocation and the pass cache.
-  `doc/known_issues.rst` lists these and every failing test.
+  effective budgets; a pipelined packet header coder taking one code-block
+  contribution a clock; all five progression orders over precincts; SOP and
+  EPH; SIZ, COD, COC, QCD, QCC, RGN, SOT, SOD and EOC with tile-header rules
+  for later tiles; tile-part split.
+- Abort on AXI error responses and on request, with status entries for every
+  tile in flight and resume or flush afterwards.
+- Not built yet: the fill steps, block state and pass cache of the rate
+  stage, and a packet stage at one block a clock. `doc/known_issues.rst`
+  lists these and every failing test.
 
 ## Repository
 
@@ -59,41 +64,46 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 
 ## Running
 
-The test command is `make ci`, which runs lint, elaboration, the proofs, the mutants and the tests. `.ci/run`
-installs the packages it needs (ffmpeg) and calls it.
+The test command is `make ci`, which runs lint, elaboration, the proofs, the
+mutants and the tests. `.ci/run` installs the packages it needs (ffmpeg,
+OpenJPEG's tools and NumPy) and calls it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and the small build (4 coders, 16x16 blocks, one level) |
-| `make elab` | Yosys with read_slang elaborates both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the default build, the small build (4 coders, 16x16 blocks, one level) and a middle build (8 coders, 32x32 blocks, three levels) |
+| `make elab` | Yosys with read_slang elaborates the three builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | builds and runs every self-checking test of `dv/unit/*/tests.list` and `dv/top/tests.list`; `make test T=dwt` runs one folder or test |
 | `make formal` | SymbiYosys proofs of `dv/formal/*.sby` |
 | `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test |
-| `make synth` | Yosys and OpenSTA per unit at the slow corner (outside CI) |
+| `make perf` | the target-tile figures: lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks (outside CI) |
+| `make regress` | longer top-level seed lists and the middle build (outside CI) |
+| `make synth` | Yosys and OpenSTA per unit with sub-unit sizes, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
 | `make pnr` | one unit through the OpenROAD flow (outside CI; not yet routed) |
 
 Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys,
-Python 3 with NumPy and ffmpeg are needed.
+Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 
 ## Measured results
 
-The figures below were measured on this repository as it stands. The
-throughput figures come from four testbench-made 256 x 256 three-component
-12-bit tiles (smooth fields with noise, 10.9 context-decision pairs a sample),
-lossless with one layer, 64 x 64 blocks, five levels and a 100-cycle read
-latency, over tiles 2 to 4. The 9/7 case with sixteen budgeted layers is not
-measured yet.
+The throughput figures come from four testbench-made 256 x 256
+three-component 12-bit tiles (smooth fields with noise, 10.9 context-decision
+pairs a sample), lossless with one layer, 64 x 64 blocks, five levels and a
+100-cycle read latency, over tiles 2 to 4. They and the timing row were
+measured before the lane, packet-stage and control changes now on main and
+have not been measured again. The 9/7 case with sixteen budgeted layers and
+the 32 x 32 block case are in `make perf` and have not been run.
 
 | Figure | Result | Make target |
 |---|---|---|
 | Steady-state tile period, lossless (target at most 1.1) | 0.876 cycles a sample | `make perf` |
 | MQ coders busy during block coding, lossless (target at least 75%) | 74.1%, missed | `make perf` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/unit/smoke` and `dv/top` | `make test` |
+| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | about 108,000, over budget | `make synth U=lane` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
-| Mutants | 27 of 30 killed, 2 waived as equivalent, 1 survivor listed as a known issue | `make mutants` |
-| Worst setup slack at 64 MHz, slow corner, before placement | met in 10 of 13 units; `hd_rate`, `hd_t2` and `hd_lane` fail | `make synth` |
+| Mutants | 27 of 30 killed, 2 waived, 1 survivor listed as a known issue | `make mutants` |
+| Worst setup slack at 64 MHz, slow corner, before placement | met in 10 of 13 units; `hd_rate`, `hd_t2` and `hd_lane` fail (`hd_lane` by 0.44 ns after the bit-plane coder changes) | `make synth` |
 
 ## Known issues
 
