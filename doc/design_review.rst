@@ -73,8 +73,10 @@ has not been run, is open, and the known-issues list carries it.
      - Magnitudes are stored unshifted with an ROI flag bit, and the lane
        applies the shift by plane index. Mb + s is limited to 50.
      - ``bpc_roi_s5`` and ``lane_tb`` ROI blocks at the largest shift;
-       refusal of Mb + s above 50 in ``ctrl_refuse`` and ``model_refusal``.
-       A top-level ROI test is planned.
+       refusal of Mb + s above 50 in ``ctrl_refuse`` and ``model_refusal``;
+       ``lane_tb_roi_max_s31`` and ``lane_tb_roi_max_mix_s32`` next to
+       all-zero blocks. The top-level ``corner_roi_planes`` fails because
+       neither decoder takes 47 planes (see the known issues).
    * - R6
      - Sixteen budgeted layers swept the pass tables from DRAM for about
        313,000 clocks against a 216,000-clock tile period.
@@ -144,7 +146,9 @@ has not been run, is open, and the known-issues list carries it.
        and QCC (encoder specification, section 12).
      - ``cs_rand_s1`` and ``cs_rand_s2`` compare tile headers of later
        tiles against the codestream model; ``model_ffmpeg_vary_s1`` decodes
-       such images with ffmpeg. A top-level test is planned.
+       such images with ffmpeg. The top-level constrained-random jobs
+       draw this case (a later tile that changes component 0 under a main
+       COC), but those tests do not pass yet.
    * - S3
      - Threshold-only truncation cannot reach 97% of a layer budget when a
        single pass adds more than 3% of it.
