@@ -182,3 +182,6 @@ fixed.
   values in Icarus.
 * The whole ``hd_top`` through synthesis and timing to the end.
 * Sixteen-lane proofs; the scheduler was proved with two and four lanes.
+* ``.ci/run`` limited to two cores. From the CPU time of the eight-core run
+  it is expected to take more than the 50 minutes aimed at, mostly in
+  Verilator builds of the mutant copies and of the two top-level builds.
