@@ -182,6 +182,7 @@ fixed.
   values in Icarus.
 * The whole ``hd_top`` through synthesis and timing to the end.
 * Sixteen-lane proofs; the scheduler was proved with two and four lanes.
-* ``.ci/run`` limited to two cores. From the CPU time of the eight-core run
-  it is expected to take more than the 50 minutes aimed at, mostly in
-  Verilator builds of the mutant copies and of the two top-level builds.
+* ``.ci/run`` limited to two cores. A clean-clone run on eight cores took
+  30 minutes and 147 minutes of CPU time, so on two cores it is expected to
+  take about 75 minutes, over the 50 aimed at. Most of it is Verilator
+  builds of the mutant copies and of the two top-level builds.
