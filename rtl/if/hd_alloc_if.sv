@@ -22,6 +22,13 @@ interface hd_alloc_if
   logic      [ PARTS_MAX-1:0][     31:0] part_bytes;
   logic      [           7:0]            flags;
 
+  logic                                  fill_valid;
+  logic                                  fill_ready;
+  logic      [           3:0]            fill_layer;
+  logic      [     BLOCK_W-1:0]          fill_block;
+  logic      [      PASS_W-1:0]          fill_passes;
+  logic      [       LEN_W-1:0]          fill_bytes;
+
   modport src(
       output valid,
       input ready,
@@ -30,7 +37,13 @@ interface hd_alloc_if
       output threshold,
       output parts,
       output part_bytes,
-      output flags
+      output flags,
+      output fill_valid,
+      input fill_ready,
+      output fill_layer,
+      output fill_block,
+      output fill_passes,
+      output fill_bytes
   );
 
   modport dst(
@@ -41,7 +54,13 @@ interface hd_alloc_if
       input threshold,
       input parts,
       input part_bytes,
-      input flags
+      input flags,
+      input fill_valid,
+      output fill_ready,
+      input fill_layer,
+      input fill_block,
+      input fill_passes,
+      input fill_bytes
   );
 
   modport mon(
@@ -52,6 +71,12 @@ interface hd_alloc_if
       input threshold,
       input parts,
       input part_bytes,
-      input flags
+      input flags,
+      input fill_valid,
+      input fill_ready,
+      input fill_layer,
+      input fill_block,
+      input fill_passes,
+      input fill_bytes
   );
 endinterface

@@ -41,6 +41,14 @@ module hd_t2
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign alloc.ready = !held;
+  assign alloc.fill_ready = 1'b1;
+
+  // fill records not taken yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fill_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign fill_unused = alloc.fill_valid ^ (^alloc.fill_layer) ^ (^alloc.fill_block)
+      ^ (^alloc.fill_passes) ^ (^alloc.fill_bytes);
   assign job.ready   = held && !running;
   assign start       = job.valid && job.ready;
 

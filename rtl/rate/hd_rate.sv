@@ -352,6 +352,17 @@ module hd_rate
   assign alloc.parts       = parts;
   assign alloc.part_bytes  = part_bytes;
   assign alloc.flags       = flags;
+  assign alloc.fill_valid  = 1'b0;
+
+  // no fill records yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fill_ready_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign fill_ready_unused = alloc.fill_ready;
+  assign alloc.fill_layer  = '0;
+  assign alloc.fill_block  = '0;
+  assign alloc.fill_passes = '0;
+  assign alloc.fill_bytes  = '0;
 
   assign done.valid        = state == ST_DONE;
   assign done.tok          = tok;

@@ -148,6 +148,12 @@ module tb_t2;
   assign alloc_t2.part_bytes = chain ? alloc_rate.part_bytes : tb_part_bytes;
   assign alloc_t2.flags      = chain ? alloc_rate.flags : '0;
   assign alloc_rate.ready    = chain ? alloc_t2.ready : 1'b0;
+  assign alloc_t2.fill_valid  = chain ? alloc_rate.fill_valid : 1'b0;
+  assign alloc_t2.fill_layer  = alloc_rate.fill_layer;
+  assign alloc_t2.fill_block  = alloc_rate.fill_block;
+  assign alloc_t2.fill_passes = alloc_rate.fill_passes;
+  assign alloc_t2.fill_bytes  = alloc_rate.fill_bytes;
+  assign alloc_rate.fill_ready = chain ? alloc_t2.fill_ready : 1'b1;
 
   // ---------------------------------------------------------------------------
   // Packet sink
