@@ -177,8 +177,6 @@ changed first.
      - round(256 log2 w) of the squared norm of the 9/7 synthesis basis
        under the normalization of section 3.2, found by running the inverse
        lifting on an impulse.
-   * - Budget total
-     - The bytes of the tile-parts only, without the main header and EOC.
    * - ``NODES``
      - The inclusion-tree nodes of every precinct band of the tile, summed.
    * - Slot layout

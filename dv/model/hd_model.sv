@@ -93,7 +93,9 @@ class hd_model;
     // coding and rate stages
     tile.code_blocks();
     tile_header_markers(tile_header);
-    tile.first_part_header = 12 + tile_header.size() + 2;
+    // A budget holds the SOT and SOD of the first tile-part but none of the
+    // COD, COC, QCD, QCC or RGN segments that follow its SOT.
+    tile.first_part_header = 14;
     tile.allocate();
     tile.packetize(job.layers);
 

@@ -111,7 +111,7 @@ class hd_model_tile;
   int                tile_parts;
   int                packet_blocks     [         $];
 
-  // Bytes of the first tile-part's SOT, markers and SOD, set by the caller
+  // Budget bytes of the first tile-part's header, set by the caller
   longint unsigned   first_part_header;
   int                part_first        [         $];
 
