@@ -9,6 +9,8 @@ FILELIST    := rtl/hd_top.f
 BUILD       := build
 JOBS        ?= $(shell nproc)
 export TMPDIR ?= /tmp
+# One object cache for the test builds and the mutant copies
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
 # Builds checked by lint and elab: the shipped one, the smallest and a middle one
 BUILDS      := default small mid

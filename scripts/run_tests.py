@@ -8,6 +8,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -62,6 +63,11 @@ def build(tdir, jobs):
     cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(jobs),
            "-f", str(tdir / "files.f"), "--top-module", "tb_" + name,
            "--Mdir", str(out / "obj"), "-o", "sim"]
+    # Mutant copies and repeated builds differ in a few generated files only,
+    # so the C++ objects go through ccache when it is installed.
+    if shutil.which("ccache"):
+        cmd += ["-MAKEFLAGS", "OBJCACHE=ccache"]
+        os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     log = out / "build.log"
     with open(log, "w") as fh:
         rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
@@ -120,38 +126,45 @@ def main():
         print("no tests selected")
         return 1
 
-    built = {}
+    # Builds start largest first, and each folder's tests start as soon as
+    # its build is done, so that the top-level build overlaps the unit tests.
+    heavy = ("top", "smoke")
+    dirs.sort(key=lambda d: (d.name not in heavy and d.parent.name not in heavy, d.name))
+    passed, failed, known_failed, unexpected_pass = [], [], [], []
+    test_pool = concurrent.futures.ThreadPoolExecutor(opts.jobs)
+    test_futs = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 2)) as pool:
         # The top-level build dominates, so it gets half the cores
         wide = max(2, opts.jobs // 2)
         futs = {pool.submit(build, d, wide if d.name == "top" else 2): d for d in dirs}
         for fut in concurrent.futures.as_completed(futs):
+            tdir = futs[fut]
             ok, log = fut.result()
-            built[futs[fut]] = ok
-            print("build %-24s %s" % (futs[fut].name, "ok" if ok else "FAILED (%s)" % log.relative_to(ROOT)))
+            print("build %-24s %s" % (tdir.name, "ok" if ok else "FAILED (%s)" % log.relative_to(ROOT)),
+                  flush=True)
+            for folder, name, args in plan:
+                if folder != tdir:
+                    continue
+                if ok:
+                    test_futs[test_pool.submit(run, folder, name, args, opts.timeout)] = name
+                else:
+                    (known_failed if name in known else failed).append((name, "build failed"))
 
-    passed, failed, known_failed, unexpected_pass = [], [], [], []
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        futs = {}
-        for tdir, name, args in plan:
-            if built[tdir]:
-                futs[pool.submit(run, tdir, name, args, opts.timeout)] = name
-            else:
-                (known_failed if name in known else failed).append((name, "build failed"))
-        for fut in concurrent.futures.as_completed(futs):
-            name = futs[fut]
-            ok, why, secs = fut.result()
-            if ok:
-                passed.append(name)
-                if name in known:
-                    unexpected_pass.append(name)
-                print("PASS %-36s %6.1fs" % (name, secs))
-            elif name in known:
-                known_failed.append((name, why))
-                print("KNOWN-FAIL %-30s %s" % (name, known[name]))
-            else:
-                failed.append((name, why))
-                print("FAIL %-36s %s" % (name, why))
+    for fut in concurrent.futures.as_completed(test_futs):
+        name = test_futs[fut]
+        ok, why, secs = fut.result()
+        if ok:
+            passed.append(name)
+            if name in known:
+                unexpected_pass.append(name)
+            print("PASS %-36s %6.1fs" % (name, secs), flush=True)
+        elif name in known:
+            known_failed.append((name, why))
+            print("KNOWN-FAIL %-30s %s" % (name, known[name]), flush=True)
+        else:
+            failed.append((name, why))
+            print("FAIL %-36s %s" % (name, why), flush=True)
+    test_pool.shutdown()
 
     for name, why in failed:
         print("failed: %s: %s" % (name, why))
