@@ -531,9 +531,11 @@ queue halts, and the encoder behaves as follows.
 1. No stage is given a tile, no descriptor is loaded, validated or refused,
    and no status entry of a completed tile is written. A completion that
    arrives now is dropped and its tile is reported by the abort.
-2. No address is granted to a port after the clock in which the abort
-   starts, so ``ARVALID`` and ``AWVALID`` rise at most once more, in the
-   next clock. An address on a port stays until its handshake.
+2. No address is granted to a port later than the clock after the one in
+   which the abort starts, because an error response is registered once
+   before it reaches the arbiters. ``ARVALID`` and ``AWVALID`` can rise in
+   the two clocks after the start and never later. An address on a port
+   stays until its handshake.
 3. A unit that still offers an address inside the encoder has it accepted
    and answered inside the encoder, so it never appears on a port.
 4. Every write burst whose address was issued receives all its beats with
