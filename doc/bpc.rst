@@ -361,9 +361,10 @@ negative entries, so S_p is a signed two's-complement value.
 10. Verification
 ================
 
-The testbench in ``dv/unit/bpc`` holds a serial model written from T.800
-Annex D and the encoder specification. It compares the whole symbol stream,
-every distortion report and the zero bit-planes of random blocks. Blocks are 1
+The testbench in ``dv/unit/bpc`` takes its expected values from the lane
+entry of the reference model (Hoddesdon-J2K Verification Plan, section 1.2).
+It compares the whole symbol stream, every distortion report and the zero
+bit-planes of random blocks. Blocks are 1
 to 64 samples on each side, with 4 x 4 to 64 x 64 areas, every band, Mb from
 1 to 30, ROI shifts, all style flag combinations, random fill gaps and random
 ``sym`` and ``dist_ready`` backpressure. Three builds run in the same bench:

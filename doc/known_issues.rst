@@ -85,9 +85,6 @@ yet.
 * The coverage target (90% of lines and branches, the test plan's cover
   points).
 * ``make pnr`` on a whole unit, and the gate-level run from unknown values.
-* The unit testbenches of ``hd_mq``, ``hd_bpc``, ``hd_cs`` and
-  ``hd_rdhull`` still carry models of their own instead of taking expected
-  values from the reference model.
 
 3. Targets Not Met or Not Measured
 ==================================

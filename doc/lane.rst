@@ -387,8 +387,9 @@ The bound checkers hold the properties listed below.
 7. Verification
 ===============
 
-Each unit has a self-checking Verilator testbench with its own reference
-model written from the encoder specification and T.800. All streams see
+Each unit has a self-checking Verilator testbench whose expected values come
+from the reference model (Hoddesdon-J2K Verification Plan, section 1.2). All
+streams see
 random stalls, every test starts from random register contents, and a
 watchdog ends a hung test. The tests run by
 ``python3 scripts/run_tests.py --only mq,rdhull,lane`` are listed below.
@@ -400,10 +401,10 @@ watchdog ends a hung test. The tests run by
      - Model and checks
      - Cases
    * - ``dv/unit/mq``
-     - A sequential MQ encoder with FLUSH, predictable termination, raw
-       packing, the pass-length rule and the area stop. The code stream is
-       replayed into a memory image with seeks and compared byte for byte,
-       and every length record is compared.
+     - The MQ coder of the reference model with FLUSH, predictable
+       termination, raw packing, the pass-length rule and the area stop.
+       The code stream is replayed into a memory image with seeks and
+       compared byte for byte, and every length record is compared.
      - Random blocks with skewed contexts, all-MPS and all-LPS runs, long
        MPS runs that reach the smallest Qe (15-bit shifts), terminate-all,
        bypass, reset, a flush whose carry turns the buffered byte into
@@ -411,14 +412,14 @@ watchdog ends a hung test. The tests run by
        each hold a raw pass ending on a held 0xFF, with and without
        predictable termination (20 tests)
    * - ``dv/unit/rdhull``
-     - Cumulative distortion in 128-bit arithmetic, Q8 logarithms and the
-       hull of the encoder specification. Every table line is compared.
+     - Cumulative distortion, Q8 logarithms, hull and pass table of the
+       reference model. Every table line is compared.
      - Random plane sequences up to 148 passes with negative refinement
        sums, repeated lengths, dropped passes and stopped blocks, with
        reports running ahead of lengths (4 tests)
    * - ``dv/unit/lane``
-     - The bit-plane model of ``dv/unit/bpc`` feeds the MQ and hull models,
-       and the symbols into ``hd_mq`` are compared with that model. Blocks
+     - The lane entry of the reference model gives the symbols into
+       ``hd_mq``, which are compared, and the expected results. Blocks
        are started as soon as the lane takes them, so a block codes while
        the one before it finishes. An AXI memory with random stalls and
        response delays checks every burst and write against the areas of

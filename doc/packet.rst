@@ -511,7 +511,8 @@ packet model written from T.800 B.9, B.10 and B.12. The model builds its tag
 trees from each block's first layer, as T.800 defines them, and places
 blocks in precincts by their first band sample. It rebuilds its trees on
 every run, so the rate model can run it many times on one tile. ``dv/unit/cs`` runs
-``hd_cs`` against a marker model that keeps the main header's values. The
+``hd_cs`` against the marker writer of the reference model, which keeps the
+main header's values. The
 runs are listed below, all with random stalls on every channel and random
 initial state.
 

@@ -74,6 +74,18 @@ computation.
        q per pass, hull points and slopes, ``pass_table()`` bytes
    * - Code bytes of a symbol stream
      - ``coder.replay(syms, style, bytes)``, the MQ and raw half of a lane
+   * - MQ coder result of a symbol stream
+     - ``coder.code_stream(block, syms)``, with the block's ``code_area`` and
+       style set: code bytes, kept pass count, pass lengths and segment
+       ends, and the area stop as ``hd_mq`` makes it
+   * - Hull of given passes
+     - ``coder.rate_points(block)``, with the block's S_p, q, lengths,
+       segment ends and log weight set: cumulative distortion, hull points
+       and slopes, then ``pass_table()``
+   * - Output of one tile from its packet bytes
+     - ``frame_tile(desc, parts)``: main header, tile-part headers and EOC
+       around the given bytes of each tile-part, with the main-header state
+       carried as in ``run_job``, and the status flags
    * - Slot layout
      - ``tile.coef_entry``, ``code_entry``, ``table_entry``, ``slot_bytes``
    * - Packets
@@ -129,7 +141,8 @@ bound of section 2.1.
    * - Lane entry point and symbol stream
      - Checked against the tile's own blocks by replaying the symbols
    * - Distortion, LOG2Q8, band weights, convex hull, pass tables
-     - Checked only through the layer allocation above
+     - Checked through the layer allocation above, and in agreement with
+       ``hd_rdhull`` in every ``dv/unit/rdhull`` test (section 6.5)
    * - ROI max shift
      - OpenJPEG exact without bypass; ffmpeg disagrees, and with bypass
        no decoder confirms the model (section 6.3)
@@ -213,11 +226,25 @@ The testbenches that use the model are listed below.
        the 97% fill, the 0xFF rule of packet data, reversible images
        decoded by ffmpeg and OpenJPEG, 9/7 images against the
        double-precision model of ``hd_tb_recon97.py``
-   * - Lane units (``dv/unit/bpc``, ``dv/unit/mq``, ``dv/unit/rdhull``)
-     - One block through its dispatch record and block buffer
-     - Symbol stream, code bytes, pass lengths, S_p, q and pass table
-       against models of their own in those folders, not yet against
-       ``code_lane_block``; the assembled lane is checked against it
+   * - Bit-plane coder (``dv/unit/bpc``)
+     - One block through its dispatch record and block buffer, on three
+       builds
+     - Symbol stream, every distortion report and the zero bit-planes
+       against ``code_lane_block``
+   * - MQ coder (``dv/unit/mq``)
+     - Synthetic symbol streams with skewed contexts, raw passes and small
+       code areas
+     - Code bytes, overflow flag and every length record against
+       ``coder.code_stream``
+   * - Distortion and hull (``dv/unit/rdhull``)
+     - Synthetic distortion reports and length records, stopped blocks
+     - Every pass table line and the block totals against
+       ``coder.rate_points`` and ``pass_table()``
+   * - Lane smoke test (``dv/unit/lane``)
+     - Blocks through the ports of ``hd_lane``, started while the one
+       before finishes, flush and reset
+     - Symbols into ``hd_mq``, completion record, code bytes and pass table
+       against ``code_lane_block``
    * - Assembled lane (``dv/unit/lane_tb``)
      - Blocks through the ports of ``hd_lane``, random AXI stalls, flush
        and reset
@@ -228,13 +255,25 @@ The testbenches that use the model are listed below.
        seeded by ``+seed``
      - Thresholds, dry-run tile-part sizes, packet headers and bodies,
        budgets and the 97% rule against the reference model
-   * - Unit (``dv/unit/*``)
+   * - Codestream writer (``dv/unit/cs``)
+     - Random descriptors and tile-part bytes, later tiles with other coding
+       values, resets in mid-tile
+     - Every output byte, the byte count and the status flags against
+       ``frame_tile``
+   * - Other units (``dv/unit/*``)
      - The unit's own streams with random backpressure
-     - Band coefficients, block words, markers and refusals against the
-       model's members
+     - Band coefficients, block words and refusals against the model's
+       members
    * - Model self-check (``dv/unit/model_ffmpeg``)
      - Random images, geometry and styles
      - ffmpeg decode of every model codestream, bit for bit
+
+No unit testbench holds a model of its own. A testbench that drives a unit
+with streams that no tile produces, such as the synthetic symbol streams of
+``dv/unit/mq`` or the random marker fields of ``dv/unit/cs``, reaches the
+same computation through the entry points of section 1.2. The MQ testbench
+keeps an ``hd_model_mq`` of its own only to follow the context states from
+which its skewed modes draw the next decision.
 
 2.1 Model self-check
 --------------------
@@ -657,10 +696,73 @@ accuracy rule of 0.2 dB has therefore not been judged on any encoder
 output, and the figures of ``make perf`` for the 9/7 cases and for 32x32
 blocks are not measured.
 
+6.5 Unit testbench runs
+-----------------------
+
+The unit testbenches of ``hd_bpc``, ``hd_mq``, ``hd_rdhull`` and ``hd_cs``
+and the lane smoke test were run on the same RTL twice with two jobs, first
+with the models of their own that they held before and then against the
+entry points of section 1.2, as follows.
+
+.. code-block:: sh
+
+   make test T=bpc,mq,rdhull,cs,lane JOBS=2
+
+The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Tests
+     - Own models
+     - Reference model
+   * - ``dv/unit/bpc``
+     - 12
+     - 12 pass
+     - 12 pass
+   * - ``dv/unit/mq``
+     - 20
+     - 20 pass
+     - 20 pass
+   * - ``dv/unit/rdhull``
+     - 4
+     - 4 pass
+     - 4 pass
+   * - ``dv/unit/cs``
+     - 7
+     - 7 pass
+     - 7 pass
+   * - ``dv/unit/lane``
+     - 6
+     - 6 pass
+     - 6 pass
+
+No stimulus depends on the expected values, so both runs drew the same
+blocks and tiles. Every test printed the same totals in both (symbols and
+clocks of every block, pairs, raw bits, code bytes, carry and stopped
+blocks, passes, hull points and tile sizes). The reference model therefore
+agrees with each former model on every value that these tests compare. The
+one printed figure that changed is the longest renormalization of
+``mq_area_s13`` (7 before, 6 after), because the former model went on
+coding a block up to the byte that crossed its area and the reference
+model codes it only up to the last pass that fits. The bit-plane testbench
+formerly took TS and TR from the generated package that the RTL uses, and
+now takes them from the model, which computes them from their formulas.
+
+The model self-check was run again after the entry points were added. Its
+results are those of section 6.1, and all 981 files that it writes are
+identical to those of the earlier model, apart from addresses in ffmpeg's
+messages. The assembled-lane testbench was run with both models as well
+(``make test T=lane_tb JOBS=2``). All 34 of its tests passed both times with
+identical logs, among them ``lane_tb_raw_ff_s62``,
+``lane_tb_ff_raw_open_s65`` and ``lane_tb_ff_raw_pterm_s67``, which the lane
+testbench document still lists as failing.
+
 7. Not Run
 ==========
 
-The T2 and unit comparisons against the model have not been run from this
-test list, and the cover points are not collected. The bypass and area-stop
+The T2 comparisons against the model have not been run from this test list,
+and the cover points are not collected. The bypass and area-stop
 runs of section 6.2 are not in the lane test list. The top-level results are
 those of section 6.4, with the limits stated there.

@@ -507,6 +507,44 @@ class hd_model;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Codestream writer entry
+  // ---------------------------------------------------------------------------
+
+  // Frames the packet bytes of each tile-part into the output of one tile, as
+  // hd_cs writes it, with the main-header state carried as in run_job(). The
+  // output is never cut to OUT_CAP here.
+  function void frame_tile(logic [31:0] desc[128], bytes_t parts[$]);
+    byte unsigned   tile_header[$];
+    hd_model_packet part;
+
+    job = new(desc);
+    out.delete();
+    spans.delete();
+    flags = '0;
+    tile = new(job, mem, coder);
+    tile.build_quantizers();
+    if (job.first_tile) take_main_header();
+    tile_header_markers(tile_header);
+
+    tile.packets.delete();
+    tile.part_first.delete();
+    foreach (parts[i]) begin
+      part = new();
+      part.header = parts[i];
+      tile.part_first.push_back(i);
+      tile.packets.push_back(part);
+    end
+    tile.tile_parts = parts.size();
+    assemble(tile_header);
+
+    result = RES_OK;
+    flags[FLAG_MAIN_HEADER] = job.first_tile;
+    flags[FLAG_EOC] = job.last_tile;
+    byte_count = out.size();
+    if (job.last_tile) main_valid = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Lane-level entry
   // ---------------------------------------------------------------------------
 

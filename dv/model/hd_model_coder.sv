@@ -33,6 +33,12 @@ class hd_model_coder;
   int            fit_length[];
   bit            raw;
 
+  // Raw passes that end on a completed 0xFF, and terminations whose carry
+  // made byte B a stuffed 0xFF, in the last coding of a block. Testbenches
+  // search for corner cases with them.
+  int            raw_ff_ends;
+  int            carry_ff_flushes;
+
   function new();
     mq = new();
     build_zc();
@@ -284,7 +290,6 @@ class hd_model_coder;
     bit   term;
     bit   reset;
     bit   raw_next;
-    int   total;
     sym_t sym;
 
     if (kind == PASS_CLEAN && blk.style[STYLE_SEGSYM]) begin
@@ -302,12 +307,19 @@ class hd_model_coder;
     reset = blk.style[STYLE_RESET];
     blk.pass_sums[pass] = pass_sum;
     blk.plane_q[pass] = (plane >= shift) ? plane - shift : plane;
-    blk.term[pass] = term;
     if (record) begin
       sym = '{op: SYM_PASS_END, cx: 0, d: 0, term: term, reset: reset, raw_next: raw_next};
       blk.syms.push_back(sym);
     end
+    close_pass(pass, term, raw_next, reset, last);
+    pass_sum = 0;
+  endfunction
 
+  // MQ and raw side of a pass end: N_p, termination and settled lengths
+  function automatic void close_pass(int pass, bit term, bit raw_next, bit reset, bit last);
+    int total;
+    blk.term[pass] = term;
+    if (raw && mq.raw_ends_on_ff()) raw_ff_ends++;
     if (!term) begin
       before_b[pass]   = seg_start + (raw ? mq.raw_complete() : mq.bytes_before_b());
       fit_length[pass] = before_b[pass] + 3;
@@ -325,7 +337,6 @@ class hd_model_coder;
       else if (!last) mq.init_segment();
     end
     if (reset) mq.reset_contexts();
-    pass_sum = 0;
   endfunction
 
   function automatic void resolve(int pass, int segment_end);
@@ -346,6 +357,7 @@ class hd_model_coder;
     int   pass;
     int   count;
     int   pos;
+    int   flushes_before;
     sym_t sym;
 
     blk = target;
@@ -395,6 +407,8 @@ class hd_model_coder;
     pending.delete();
     seg_start = 0;
     pass_sum  = 0;
+    raw_ff_ends = 0;
+    flushes_before = hd_model_mq::carry_stuffed_flushes;
     mq.reset_contexts();
     mq.init_segment();
 
@@ -422,6 +436,7 @@ class hd_model_coder;
       sym = '{op: SYM_BLOCK_END, cx: 0, d: 0, term: 0, reset: 0, raw_next: 0};
       blk.syms.push_back(sym);
     end
+    carry_ff_flushes = hd_model_mq::carry_stuffed_flushes - flushes_before;
 
     distortion();
     convex_hull();
@@ -433,17 +448,94 @@ class hd_model_coder;
   function void code_block(hd_model_block target, bit keep_symbols);
     int count;
     code(target, keep_symbols);
-    if (target.code_area == 0) return;
-    count = 0;
-    while (count < target.passes && fit_length[count] <= int'(target.code_area)) count++;
+    count = fitting_passes(target);
     if (count == target.passes) return;
     code(target, keep_symbols, count);
+    target.area_overflow = 1;
+  endfunction
+
+  function automatic int fitting_passes(hd_model_block target);
+    int count;
+    if (target.code_area == 0) return target.passes;
+    count = 0;
+    while (count < target.passes && fit_length[count] <= int'(target.code_area)) count++;
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MQ side of a lane from a symbol stream
+  // ---------------------------------------------------------------------------
+
+  // Codes a symbol stream as hd_mq takes it, with at most limit passes. The
+  // last kept pass ends a segment, and the symbols after it are not coded.
+  // Fills the code bytes, pass count, lengths and segment ends of the block.
+  function void code_symbols(hd_model_block target, const ref sym_t syms[$], input int limit = -1);
+    int count;
+    int pass;
+    int flushes_before;
+    bit last;
+
+    blk = target;
+    record = 0;
+    count = 0;
+    foreach (syms[i]) if (syms[i].op == SYM_PASS_END) count++;
+    if (limit >= 0 && limit < count) count = limit;
+    blk.passes = count;
+    blk.area_overflow = 0;
+    blk.data.delete();
+    blk.length = new[count];
+    blk.term = new[count];
+    before_b = new[count];
+    fit_length = new[count];
+    raw = 0;
+    pending.delete();
+    seg_start = 0;
+    raw_ff_ends = 0;
+    flushes_before = hd_model_mq::carry_stuffed_flushes;
+    mq.longest_shift = 0;
+    mq.reset_contexts();
+    mq.init_segment();
+
+    pass = 0;
+    foreach (syms[i]) begin
+      if (pass == count) break;
+      case (syms[i].op)
+        SYM_CX:  mq.encode(syms[i].cx, syms[i].d);
+        SYM_RAW: mq.raw_put(syms[i].d);
+        SYM_PASS_END: begin
+          last = pass + 1 == count;
+          close_pass(pass, syms[i].term || last, syms[i].raw_next && !last, syms[i].reset, last);
+          raw = syms[i].raw_next;
+          pass++;
+        end
+        default: ;
+      endcase
+    end
+    carry_ff_flushes = hd_model_mq::carry_stuffed_flushes - flushes_before;
+  endfunction
+
+  // Symbol stream through the code-byte area of the block, stopped after the
+  // last pass that fits as code_block() stops
+  function void code_stream(hd_model_block target, const ref sym_t syms[$]);
+    int count;
+    code_symbols(target, syms);
+    count = fitting_passes(target);
+    if (count == target.passes) return;
+    code_symbols(target, syms, count);
     target.area_overflow = 1;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Distortion and convex hull
   // ---------------------------------------------------------------------------
+
+  // Cumulative distortion, hull points and slopes of a block whose pass
+  // sums, scales and lengths are set, as hd_rdhull forms them
+  function void rate_points(hd_model_block target);
+    blk = target;
+    distortion();
+    convex_hull();
+  endfunction
 
   function automatic void distortion();
     logic signed [127:0] total;

@@ -26,6 +26,9 @@ class hd_model_mq;
   static int    carry_stuffed_flushes;
   bit           flushing;
 
+  // Most shifts of one renormalization since the count was cleared
+  int           longest_shift;
+
   function new();
     hd_model_tables::build();
     reset_contexts();
@@ -88,12 +91,16 @@ class hd_model_mq;
   endfunction
 
   function void renormalize();
+    int shifts;
+    shifts = 0;
     do begin
       a = a << 1;
       c = c << 1;
       ct--;
+      shifts++;
       if (ct == 0) byte_out();
     end while ((a & 'h8000) == 0);
+    if (shifts > longest_shift) longest_shift = shifts;
   endfunction
 
   function void byte_out();
@@ -193,6 +200,11 @@ class hd_model_mq;
   // Completed bytes of the segment, a completed 0xFF included
   function int raw_complete();
     return raw_seg.size();
+  endfunction
+
+  // The segment so far ends on a completed 0xFF with no bit after it
+  function bit raw_ends_on_ff();
+    return raw_seg.size() > 0 && raw_seg[raw_seg.size()-1] == 8'hFF && raw_free == raw_capacity;
   endfunction
 
   // Pads the last byte with 0101 from its highest free bit, then drops a

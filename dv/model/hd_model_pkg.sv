@@ -12,6 +12,7 @@ package hd_model_pkg;
   // ---------------------------------------------------------------------------
 
   typedef logic [127:0] wide_t;
+  typedef byte unsigned bytes_t[$];
 
   typedef struct {
     int x0;

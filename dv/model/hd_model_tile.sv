@@ -298,6 +298,26 @@ class hd_model_tile;
     end
   endfunction
 
+  // Band exponents and mantissas in QCD order, without bounds or blocks, for
+  // writing markers from a descriptor whose geometry is never coded
+  function void build_quantizers();
+    hd_model_band b;
+    for (int c = 0; c < job.ncomp; c++) begin
+      bands[c].delete();
+      for (int r = 0; r <= job.comp[c].levels; r++)
+      for (int band = (r == 0) ? 0 : 1; band <= ((r == 0) ? 0 : 3); band++) begin
+        b = new();
+        b.comp = c;
+        b.res = r;
+        b.band = band;
+        b.nb = (r == 0) ? job.comp[c].levels : job.comp[c].levels - r + 1;
+        b.order = (r == 0) ? 0 : 3 * (r - 1) + band;
+        set_quantizer(c, b);
+        bands[c].push_back(b);
+      end
+    end
+  endfunction
+
   function void build_layout();
     int              xcb_max;
     int              ycb_max;

@@ -1,3 +1,4 @@
++incdir+dv/model
 rtl/pkg/hd_pkg.sv
 rtl/coding/hd_dist_tables_pkg.sv
 rtl/coding/hd_bpc_pkg.sv
@@ -13,5 +14,5 @@ rtl/coding/hd_bpc.sv
 rtl/chk/hd_bpc_chk.sv
 rtl/chk/hd_bpc_pass_chk.sv
 rtl/chk/hd_bpc_bind.sv
-+incdir+dv/unit/bpc
+dv/model/hd_model_pkg.sv
 dv/unit/bpc/tb_bpc.sv

@@ -1,15 +1,14 @@
 // =============================================================================
 // tb_bpc.sv
-// Bit-plane coder testbench against the serial model
+// Bit-plane coder testbench against the reference model
 // =============================================================================
-
-
 
 module tb_bpc;
 
   import hd_pkg::*;
-
-  `include "bpc_model.svh"
+  import hd_model_pkg::hd_model;
+  import hd_model_pkg::hd_model_mem;
+  import hd_model_pkg::hd_model_block;
 
   localparam int unsigned SMALL_DEPTH = 1;
   localparam int unsigned WATCHDOG = 2_000_000;
@@ -150,10 +149,80 @@ module tb_bpc;
   end
 
   // ---------------------------------------------------------------------------
+  // One block and its expected streams
+  // ---------------------------------------------------------------------------
+
+  class block_case;
+    int unsigned        width;
+    int unsigned        height;
+    hd_band_e           band;
+    int unsigned        mb;
+    int unsigned        shift;
+    bit          [ 5:0] style;
+    bit          [31:0] coef       [64] [64];
+
+    hd_sym_t            syms       [  $];
+    hd_dist_t           dists      [  $];
+    int unsigned        zero_planes;
+    int unsigned        top;
+
+    // Symbols, distortion reports and zero bit-planes from the lane entry of
+    // the reference model, with no code-byte area so that no pass is dropped
+    function void run(hd_model model, int unsigned xcb);
+      hd_blk_t              params;
+      logic          [31:0] words   [];
+      hd_model_block        expected;
+      hd_sym_t              s;
+      hd_dist_t             d;
+
+      params           = '0;
+      params.band      = band;
+      params.width     = 7'(width);
+      params.height    = 7'(height);
+      params.xcb       = 3'(xcb);
+      params.mb        = PLANE_W'(mb);
+      params.roi_shift = 5'(shift);
+      params.style     = style;
+      words            = new[height << xcb];
+      foreach (words[i]) words[i] = '0;
+      for (int y = 0; y < int'(height); y++)
+      for (int x = 0; x < int'(width); x++) words[(y<<xcb)+x] = coef[y][x];
+      expected = model.code_lane_block(params, words);
+
+      syms.delete();
+      foreach (expected.syms[i]) begin
+        s          = '0;
+        s.op       = expected.syms[i].op;
+        s.cx       = CX_W'(expected.syms[i].cx);
+        s.d        = expected.syms[i].d;
+        s.term     = expected.syms[i].term;
+        s.reset    = expected.syms[i].reset;
+        s.raw_next = expected.syms[i].raw_next;
+        syms.push_back(s);
+      end
+
+      // pass 0 is the cleanup of the top plane, then sig, ref, clean per plane
+      dists.delete();
+      for (int p = 0; p < expected.passes; p++) begin
+        d       = '0;
+        d.pass  = PASS_W'(p);
+        d.kind  = (p == 0) ? PASS_CLEAN : hd_pass_e'((p - 1) % 3);
+        d.scale = (PLANE_W + 1)'(expected.plane_q[p]);
+        d.sum   = DIST_W'(expected.pass_sums[p]);
+        dists.push_back(d);
+      end
+      zero_planes = expected.zero_planes;
+      top         = expected.planes - expected.zero_planes;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Block generation
   // ---------------------------------------------------------------------------
 
-  bpc_model model;
+  hd_model_mem model_mem;
+  hd_model     model;
+  block_case   block;
   int unsigned xcb;
   int unsigned ycb;
   int unsigned narrow_xcb;
@@ -177,35 +246,35 @@ module tb_bpc;
       xcb = cb_max;
       ycb = cb_max;
     end
-    model.width  = pick_side(xcb);
-    model.height = pick_side(ycb);
+    block.width  = pick_side(xcb);
+    block.height = pick_side(ycb);
     if (mode == "bright" || kind == "dense") begin
-      model.width  = 1 << cb_max;
-      model.height = 1 << cb_max;
+      block.width  = 1 << cb_max;
+      block.height = 1 << cb_max;
     end
     // dense blocks of one width and full height
     if (mode == "width") begin
       xcb          = narrow_xcb;
       ycb          = cb_max;
-      model.width  = 1 << xcb;
-      model.height = 1 << ycb;
+      block.width  = 1 << xcb;
+      block.height = 1 << ycb;
     end
-    model.band  = hd_band_e'($urandom_range(0, 3));
-    model.mb    = $urandom_range(1, 30);
-    model.shift = 0;
-    model.style = 0;
+    block.band  = hd_band_e'($urandom_range(0, 3));
+    block.mb    = $urandom_range(1, 30);
+    block.shift = 0;
+    block.style = 0;
     if (kind == "roi" || (kind == "rand" && $urandom_range(0, 3) == 0)) begin
-      model.shift = $urandom_range(model.mb, 31);
-      if (model.mb + model.shift > 50) model.shift = 50 - model.mb;
-      if (model.shift < model.mb) model.shift = 0;
+      block.shift = $urandom_range(block.mb, 31);
+      if (block.mb + block.shift > 50) block.shift = 50 - block.mb;
+      if (block.shift < block.mb) block.shift = 0;
     end
     if (kind == "style" || (kind == "rand" && $urandom_range(0, 2) == 0)) begin
-      model.style = 6'($urandom_range(0, 63));
+      block.style = 6'($urandom_range(0, 63));
     end
-    if (kind == "dense" || kind == "width" || mode == "bright") model.mb = 12;
+    if (kind == "dense" || kind == "width" || mode == "bright") block.mb = 12;
     density  = $urandom_range(0, 4);
-    bright_x = $urandom_range(0, model.width - 1);
-    bright_y = $urandom_range(0, model.height - 1);
+    bright_x = $urandom_range(0, block.width - 1);
+    bright_y = $urandom_range(0, block.height - 1);
     for (int y = 0; y < 64; y++) begin
       for (int x = 0; x < 64; x++) begin
         bit          [29:0] mag;
@@ -213,11 +282,11 @@ module tb_bpc;
         bit                 sign;
         int unsigned        top_bit;
         mag     = 0;
-        top_bit = $urandom_range(0, model.mb);
+        top_bit = $urandom_range(0, block.mb);
         if (kind == "bright") begin
-          mag = (x == bright_x && y == bright_y) ? 30'((1 << model.mb) - 1) : 0;
+          mag = (x == bright_x && y == bright_y) ? 30'((1 << block.mb) - 1) : 0;
         end else if (kind == "dense" || kind == "width" || density == 4) begin
-          mag = 30'($urandom) & 30'((1 << model.mb) - 1);
+          mag = 30'($urandom) & 30'((1 << block.mb) - 1);
         end else if (density == 0) begin
           mag = 0;
         end else if ($urandom_range(0, 7) < density * 2) begin
@@ -225,11 +294,11 @@ module tb_bpc;
         end
         if (kind == "rand" && density == 1 && $urandom_range(0, 99) != 0) mag = 0;
         sign = (mag != 0) && $urandom_range(0, 1);
-        roi  = (model.shift != 0) && $urandom_range(0, 1);
-        if (x >= int'(model.width) || y >= int'(model.height)) begin
-          model.coef[y][x] = $urandom;
+        roi  = (block.shift != 0) && $urandom_range(0, 1);
+        if (x >= int'(block.width) || y >= int'(block.height)) begin
+          block.coef[y][x] = $urandom;
         end else begin
-          model.coef[y][x] = {sign, roi, mag};
+          block.coef[y][x] = {sign, roi, mag};
         end
       end
     end
@@ -241,7 +310,7 @@ module tb_bpc;
 
   task automatic fill_block();
     int unsigned beats;
-    beats = model.height << (xcb - 2);
+    beats = block.height << (xcb - 2);
     while (!dut_idle[unit_sel]) @(posedge clk);
     for (int unsigned b = 0; b < beats; b++) begin
       int unsigned row;
@@ -257,7 +326,7 @@ module tb_bpc;
       fill_valid <= 1'b1;
       fill_addr  <= 10'(b);
       for (int j = 0; j < 4; j++) begin
-        fill_data[32*j+:32] <= model.coef[row][col+j];
+        fill_data[32*j+:32] <= block.coef[row][col+j];
       end
       @(posedge clk);
     end
@@ -266,13 +335,13 @@ module tb_bpc;
 
   task automatic start_block();
     blk           <= '0;
-    blk.band      <= model.band;
-    blk.width     <= 7'(model.width);
-    blk.height    <= 7'(model.height);
+    blk.band      <= block.band;
+    blk.width     <= 7'(block.width);
+    blk.height    <= 7'(block.height);
     blk.xcb       <= 3'(xcb);
-    blk.mb        <= PLANE_W'(model.mb);
-    blk.roi_shift <= 5'(model.shift);
-    blk.style     <= model.style;
+    blk.mb        <= PLANE_W'(block.mb);
+    blk.roi_shift <= 5'(block.shift);
+    blk.style     <= block.style;
     start_valid   <= 1'b1;
     @(posedge clk);
     while (!dut_start_ready[unit_sel]) @(posedge clk);
@@ -307,8 +376,8 @@ module tb_bpc;
     if (rst_n && checking && dut_zero_valid[unit_sel]) begin
       if (zero_seen) fail("second zero bit-plane report in one block");
       if (sym_index != 0) fail("zero bit-planes reported after the first symbol");
-      if (dut_zero[unit_sel] != PLANE_W'(model.zero_planes)) begin
-        fail($sformatf("zero bit-planes %0d, expected %0d", dut_zero[unit_sel], model.zero_planes));
+      if (dut_zero[unit_sel] != PLANE_W'(block.zero_planes)) begin
+        fail($sformatf("zero bit-planes %0d, expected %0d", dut_zero[unit_sel], block.zero_planes));
       end
       zero_seen = 1;
     end
@@ -316,8 +385,8 @@ module tb_bpc;
       hd_sym_t want;
       hd_sym_t got;
       if (!zero_seen) fail("symbol before the zero bit-plane report");
-      if (sym_index >= model.syms.size()) fail("symbol beyond the expected stream");
-      want = model.syms[sym_index];
+      if (sym_index >= block.syms.size()) fail("symbol beyond the expected stream");
+      want = block.syms[sym_index];
       got  = sym_data;
       if (got.op == SYM_RAW) got.cx = '0;
       if (got != want) begin
@@ -344,8 +413,8 @@ module tb_bpc;
     end
     if (rst_n && checking && dut_dist_valid[unit_sel] && dist_ready) begin
       hd_dist_t want;
-      if (dist_index >= model.dists.size()) fail("distortion report beyond the pass count");
-      want = model.dists[dist_index];
+      if (dist_index >= block.dists.size()) fail("distortion report beyond the pass count");
+      want = block.dists[dist_index];
       if (dut_dist[unit_sel] != want) begin
         fail($sformatf(
              "dist_data %0d: got pass %0d kind %0d scale %0d sum %0d, expected pass %0d kind %0d scale %0d sum %0d",
@@ -383,7 +452,9 @@ module tb_bpc;
     unit_sel = $test$plusargs("tiny") ? 1 : $test$plusargs("cb4") ? 2 : 0;
     cb_max   = (unit_sel == 2) ? 4 : 6;
     void'($urandom(seed));
-    model       = new();
+    block       = new();
+    model_mem   = new();
+    model       = new(model_mem);
     rst_n       = 1'b0;
     fill_valid  = 1'b0;
     flush       = 1'b0;
@@ -411,7 +482,7 @@ module tb_bpc;
       end
       narrow_xcb = 2 + (n % 5);
       make_block(kind);
-      model.run();
+      block.run(model, xcb);
       fill_block();
       sym_index  = 0;
       dist_index = 0;
@@ -423,12 +494,12 @@ module tb_bpc;
       symbols_before = symbols_total;
       if (abort_pct != 0 && $urandom_range(0, 99) < abort_pct) begin
         int unsigned wait_cycles;
-        wait_cycles = $urandom_range(0, model.syms.size() + 300);
+        wait_cycles = $urandom_range(0, block.syms.size() + 300);
         for (int unsigned w = 0; w < wait_cycles; w++) begin
-          if (block_done && dist_index == model.dists.size()) break;
+          if (block_done && dist_index == block.dists.size()) break;
           @(posedge clk);
         end
-        if (!(block_done && dist_index == model.dists.size())) begin
+        if (!(block_done && dist_index == block.dists.size())) begin
           checking = 0;
           // abandon the block by flush or by reset, then fill in the next clock
           if ($urandom_range(0, 1) == 0) begin
@@ -444,24 +515,24 @@ module tb_bpc;
           continue;
         end
       end
-      while (!(block_done && dist_index == model.dists.size())) @(posedge clk);
-      planes_coded = model.top;
+      while (!(block_done && dist_index == block.dists.size())) @(posedge clk);
+      planes_coded = block.top;
       cycles_total += cycle - start_cycle;
       width_symbols[xcb] += symbols_total - symbols_before;
       width_cycles[xcb] += cycle - start_cycle;
       $display(
           "block %0d: %0dx%0d band %0d mb %0d shift %0d style %02h planes %0d symbols %0d cycles %0d",
-          n, model.width, model.height, model.band, model.mb, model.shift, model.style,
-          planes_coded, model.syms.size(), cycle - start_cycle);
+          n, block.width, block.height, block.band, block.mb, block.shift, block.style,
+          planes_coded, block.syms.size(), cycle - start_cycle);
       if (mode == "bright" && planes_coded > 1) begin
         longint per_plane;
         longint bound;
         int unsigned stripes;
         int unsigned groups;
-        stripes   = (model.height + 3) / 4;
-        groups    = (model.width + 3) / 4;
+        stripes   = (block.height + 3) / 4;
+        groups    = (block.width + 3) / 4;
         per_plane = (cycle - start_cycle - stripes * groups) / planes_coded;
-        bound     = stripes * (model.width + 8) + 64;
+        bound     = stripes * (block.width + 8) + 64;
         $display("bright pixel: %0d cycles a plane, bound %0d", per_plane, bound);
         if (per_plane > bound) fail("single bright pixel exceeds the skipping bound");
       end

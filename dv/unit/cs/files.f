@@ -10,5 +10,6 @@ rtl/packet/hd_cs_wr.sv
 rtl/packet/hd_cs.sv
 rtl/chk/hd_cs_chk.sv
 rtl/chk/hd_cs_bind.sv
-+incdir+dv/unit/cs
++incdir+dv/model
+dv/model/hd_model_pkg.sv
 dv/unit/cs/tb_cs.sv

@@ -3,11 +3,12 @@
 // Codestream writer testbench with a memory model
 // =============================================================================
 
-`include "cs_model.sv"
-
 module tb_cs;
 
   import hd_pkg::*;
+  import hd_model_pkg::hd_model;
+  import hd_model_pkg::hd_model_mem;
+  import hd_model_pkg::bytes_t;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -241,17 +242,70 @@ module tb_cs;
     return j;
   endfunction
 
+  // Descriptor words of a job, for the job decoder of the reference model.
+  // Isot follows from the tile position, so the tile index is written as the
+  // column of row zero.
+  function automatic void job_words(hd_job_t job_fields, ref logic [31:0] words[128]);
+    hd_comp_cfg_t c;
+    foreach (words[i]) words[i] = '0;
+    words[0]  = job_fields.xsiz;
+    words[1]  = job_fields.ysiz;
+    words[2]  = job_fields.xosiz;
+    words[3]  = job_fields.yosiz;
+    words[4]  = job_fields.xtsiz;
+    words[5]  = job_fields.ytsiz;
+    words[6]  = job_fields.xtosiz;
+    words[7]  = job_fields.ytosiz;
+    words[8]  = {16'd0, job_fields.tile_index};
+    words[9]  = {job_fields.tiles_y, job_fields.tiles_x};
+    words[10] = 32'(job_fields.ncomp) | (32'(job_fields.mct) << 3) | (32'(job_fields.prog) << 4) |
+        (32'(job_fields.layers) << 8) | (32'(job_fields.sop) << 13) |
+        (32'(job_fields.eph) << 14) | (32'(job_fields.first_tile) << 15) |
+        (32'(job_fields.last_tile) << 16) | (32'(job_fields.tp_split) << 17);
+    words[11] = 32'(job_fields.out_addr);
+    words[12] = job_fields.out_cap;
+    words[13] = 32'(job_fields.roi_enable);
+    for (int k = 0; k < int'(ROI_RECTS); k++) begin
+      words[14+2*k] = {job_fields.roi_rect[k].y0, job_fields.roi_rect[k].x0};
+      words[15+2*k] = {job_fields.roi_rect[k].y1, job_fields.roi_rect[k].x1};
+    end
+    for (int l = 0; l < int'(LAYERS_MAX); l++) words[22+l] = job_fields.budget[l];
+    for (int n = 0; n < int'(COMPS_MAX); n++) begin
+      c = job_fields.comp[n];
+      words[40+16*n] = 32'(c.precision) | (32'(c.is_signed) << 5) | (32'(c.irreversible) << 6) |
+          (32'(c.levels) << 8) | (32'(c.xcb) << 12) | (32'(c.ycb) << 16) |
+          (32'(c.style) << 20) | (32'(c.guard) << 28);
+      words[41+16*n] = 32'(c.src_base);
+      words[42+16*n] = 32'(c.src_stride);
+      words[43+16*n] = {c.precincts[3], c.precincts[2], c.precincts[1], c.precincts[0]};
+      words[44+16*n] = {8'd0, c.roi_shift, c.precincts[5], c.precincts[4]};
+      for (int b = 0; b < int'(BANDS_MAX); b += 2) begin
+        words[45+16*n+b/2] = {(b + 1 < int'(BANDS_MAX)) ? c.steps[b+1] : 16'd0, c.steps[b]};
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // One tile through hd_cs, compared with the model
   // ---------------------------------------------------------------------------
 
   hd_job_t          j;
   hd_job_t          next_job;
-  cs_model::bytes_t packets    [$];
-  cs_model::bytes_t expect_out;
+  bytes_t           packets     [$];
+  bytes_t           expect_out;
+  logic    [   7:0] expect_flags;
   int               parts;
   bit               first;
   bit               last;
+
+  // Expected output and flags of the tile drawn last
+  function automatic void run_model();
+    logic [31:0] words[128];
+    job_words(j, words);
+    model.frame_tile(words, packets);
+    expect_out   = model.out;
+    expect_flags = model.flags;
+  endfunction
 
   task automatic run_tile(int t);
     hd_result_t res;
@@ -327,8 +381,8 @@ module tb_cs;
       if (res.code != RES_OK) fail($sformatf("result code %0d", res.code));
       if (res.bytes != expect_out.size())
         fail($sformatf("tile %0d: %0d bytes, model %0d", t, res.bytes, expect_out.size()));
-      if (res.flags[FLAG_EOC] != last) fail("EOC flag");
-      if (res.flags[FLAG_MAIN_HEADER] != first) fail("MAIN_HEADER flag");
+      if (res.flags[FLAG_EOC] != expect_flags[FLAG_EOC]) fail("EOC flag");
+      if (res.flags[FLAG_MAIN_HEADER] != expect_flags[FLAG_MAIN_HEADER]) fail("MAIN_HEADER flag");
     end
     for (int i = 0; i < res.bytes; i++) begin
       automatic longint unsigned a = longint'(j.out_addr) + i;
@@ -350,17 +404,18 @@ module tb_cs;
     done.ready     <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    model = new();
+    model = new(model_mem);
     j.first_tile = 1'b1;
     first = 1'b1;
-    expect_out = model.tile(j, packets);
+    run_model();
   endtask
 
   // ---------------------------------------------------------------------------
   // Tile sequence
   // ---------------------------------------------------------------------------
 
-  cs_model model;
+  hd_model_mem model_mem;
+  hd_model     model;
 
   // Next tile, drawn after the model has seen the previous one
   task automatic draw_tile(int t);
@@ -370,12 +425,12 @@ module tb_cs;
     parts = rnd(1, 16);
     packets.delete();
     for (int p = 0; p < parts; p++) begin
-      automatic cs_model::bytes_t q;
+      automatic bytes_t q;
       automatic int n = rnd(1, (rnd(0, 4) == 0) ? 900 : 60);
       for (int i = 0; i < n; i++) q.push_back(byte'($urandom));
       packets.push_back(q);
     end
-    expect_out = model.tile(j, packets);
+    run_model();
     if (rnd(0, 99) < overflow_pct) j.out_cap = rnd(0, expect_out.size() - 1);
   endtask
 
@@ -384,26 +439,29 @@ module tb_cs;
     hd_job_t          descriptor;
     bit               first_tile;
     bit               last_tile;
-    cs_model::bytes_t tile_packets[$];
-    cs_model::bytes_t expected;
+    bytes_t           tile_packets[$];
+    bytes_t           expected;
+    logic    [   7:0] expected_flags;
   endclass
 
   function automatic tile_case capture();
     capture              = new();
-    capture.descriptor   = j;
-    capture.first_tile   = first;
-    capture.last_tile    = last;
-    capture.tile_packets = packets;
-    capture.expected     = expect_out;
+    capture.descriptor     = j;
+    capture.first_tile     = first;
+    capture.last_tile      = last;
+    capture.tile_packets   = packets;
+    capture.expected       = expect_out;
+    capture.expected_flags = expect_flags;
   endfunction
 
   function automatic void load(tile_case c);
-    j          = c.descriptor;
-    first      = c.first_tile;
-    last       = c.last_tile;
-    packets    = c.tile_packets;
-    parts      = c.tile_packets.size();
-    expect_out = c.expected;
+    j            = c.descriptor;
+    first        = c.first_tile;
+    last         = c.last_tile;
+    packets      = c.tile_packets;
+    parts        = c.tile_packets.size();
+    expect_out   = c.expected;
+    expect_flags = c.expected_flags;
   endfunction
 
   // The next descriptor is offered while the current tile runs, so tile t + 1
@@ -437,7 +495,8 @@ module tb_cs;
     void'($value$plusargs("reset_delay=%d", reset_delay));
     void'($value$plusargs("early_job=%d", early_job));
     void'($urandom(seed));
-    model          = new();
+    model_mem      = new();
+    model          = new(model_mem);
     job.valid      = 1'b0;
     pkt.plan_valid = 1'b0;
     pkt.valid      = 1'b0;

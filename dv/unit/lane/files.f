@@ -1,6 +1,4 @@
-+incdir+dv/unit/bpc
-+incdir+dv/unit/mq
-+incdir+dv/unit/rdhull
++incdir+dv/model
 rtl/pkg/hd_pkg.sv
 rtl/if/hd_sym_if.sv
 rtl/if/hd_axi_wr_if.sv
@@ -30,4 +28,5 @@ rtl/chk/hd_rdhull_bind.sv
 rtl/chk/hd_lane_wr_chk.sv
 rtl/chk/hd_lane_chk.sv
 rtl/chk/hd_lane_bind.sv
+dv/model/hd_model_pkg.sv
 dv/unit/lane/tb_lane.sv

@@ -3,27 +3,31 @@
 // Smoke test of one assembled lane behind an AXI memory
 // =============================================================================
 
-`include "bpc_model.svh"
-`include "mq_model.sv"
-`include "rdhull_model.sv"
-
 module tb_lane;
 
   import hd_pkg::*;
+  import hd_model_pkg::hd_model;
+  import hd_model_pkg::hd_model_mem;
+  import hd_model_pkg::hd_model_block;
 
-  // One block with its models and DRAM areas
+  // One block with its expected results and DRAM areas
   class lane_block;
-    int          number;
-    bpc_model    bpc;
-    mq_model     mq;
-    rdhull_model hull;
-    int unsigned xcb;
-    int unsigned code_area;
-    int          log_weight;
-    int unsigned area_lo;
-    int unsigned area_hi;
-    int unsigned table_lo;
-    int unsigned table_hi;
+    int                   number;
+    int unsigned          xcb;
+    int unsigned          width;
+    int unsigned          height;
+    hd_band_e             band;
+    int unsigned          mb;
+    bit            [ 5:0] style;
+    bit            [31:0] coef      [64] [64];
+    int unsigned          code_area;
+    int                   log_weight;
+    hd_model_block        expected;
+    hd_sym_t              syms      [  $];
+    int unsigned          area_lo;
+    int unsigned          area_hi;
+    int unsigned          table_lo;
+    int unsigned          table_hi;
 
     function bit owns(int unsigned addr);
       return (addr >= area_lo && addr < area_hi) || (addr >= table_lo && addr < table_hi);
@@ -204,128 +208,126 @@ module tb_lane;
   end
 
   // ---------------------------------------------------------------------------
-  // Block generation and models
+  // Block generation and expected results
   // ---------------------------------------------------------------------------
 
-  bpc_model    bpc;
-  mq_model     mq;
-  rdhull_model hull;
-  int unsigned xcb;
-  int unsigned ycb;
-  int unsigned code_area;
-  int          log_weight;
+  hd_model_mem model_mem;
+  hd_model     model;
   lane_block   coding;
   int          total_passes = 0;
   int          total_bytes = 0;
   int          stopped_blocks = 0;
 
-  function automatic void make_block(int number);
+  function automatic lane_block new_block(int number);
+    lane_block   blk;
+    int unsigned ycb;
     int unsigned density;
     int unsigned planes;
-    bpc = new();
-    xcb = 2 + rnd(5);
-    ycb = 2 + rnd(5);
-    if (xcb + ycb > 12) begin
-      ycb = 12 - xcb;
+    int unsigned table_size;
+
+    blk        = new();
+    blk.number = number;
+    blk.xcb    = 2 + rnd(5);
+    ycb        = 2 + rnd(5);
+    if (blk.xcb + ycb > 12) begin
+      ycb = 12 - blk.xcb;
     end
-    bpc.width  = (rnd(4) == 0) ? 1 + rnd(1 << xcb) : (1 << xcb);
-    bpc.height = (rnd(4) == 0) ? 1 + rnd(1 << ycb) : (1 << ycb);
-    bpc.band   = hd_band_e'(rnd(4));
-    bpc.mb     = 1 + rnd(12);
-    bpc.shift  = 0;
-    bpc.style  = (rnd(2) == 0) ? 6'(rnd(64)) : 6'd0;
+    blk.width  = (rnd(4) == 0) ? 1 + rnd(1 << blk.xcb) : (1 << blk.xcb);
+    blk.height = (rnd(4) == 0) ? 1 + rnd(1 << ycb) : (1 << ycb);
+    blk.band   = hd_band_e'(rnd(4));
+    blk.mb     = 1 + rnd(12);
+    blk.style  = (rnd(2) == 0) ? 6'(rnd(64)) : 6'd0;
     density    = rnd(4);
     for (int y = 0; y < 64; y++) begin
       for (int x = 0; x < 64; x++) begin
         bit [29:0] mag;
         bit        sign;
-        mag = 30'(rnd(1 << bpc.mb));
+        mag = 30'(rnd(1 << blk.mb));
         if (density == 0 || rnd(4) < density) begin
-          mag = mag >> rnd(bpc.mb + 1);
+          mag = mag >> rnd(blk.mb + 1);
         end
         // every seventh block is all zero and codes no pass
         if (number % 7 == 3) begin
           mag = '0;
         end
         sign           = (mag != 0) && rnd(2);
-        bpc.coef[y][x] = {sign, 1'b0, mag};
+        blk.coef[y][x] = {sign, 1'b0, mag};
       end
     end
-    bpc.run();
 
     // code area from the slot formula, tiny for a few blocks
-    planes = bpc.mb;
-    code_area = 16 * ((((1 << (xcb + ycb)) * (planes + 2) * 9) / 64 + 8 * (3 * planes - 2) + 32 +
-                       15) / 16);
+    planes = blk.mb;
+    blk.code_area = 16 * ((((1 << (blk.xcb + ycb)) * (planes + 2) * 9) / 64 +
+                           8 * (3 * planes - 2) + 32 + 15) / 16);
     if (number % 5 == 4) begin
-      code_area = 8 + rnd(40);
+      blk.code_area = 8 + rnd(40);
     end
+    blk.log_weight = int'(rnd(4000)) - 1000;
+    expect_block(blk);
 
-    // bit-plane symbols through the MQ model
-    // The flag is taken with a mask, because Verilator does not narrow a bit
-    // select of a class member passed to a constructor.
-    mq = new(int'(code_area), (bpc.style & (6'd1 << STYLE_PTERM)) != 0);
-    foreach (bpc.syms[i]) begin
-      hd_sym_t s;
-      s = bpc.syms[i];
-      case (s.op)
-        SYM_CX: mq.encode(int'(s.cx), s.d);
-        SYM_RAW: mq.encode_raw(s.d);
-        SYM_PASS_END: mq.pass_end(s.term, s.reset, s.raw_next);
-        default: ;
-      endcase
-    end
-    mq.block_end();
-
-    // kept passes through the hull model
-    hull = new();
-    log_weight = int'(rnd(4000)) - 1000;
-    hull.weight = log_weight;
-    for (int p = 0; p < mq.kept; p++) begin
-      hull.sums.push_back(int'($signed(bpc.dists[p].sum)));
-      hull.planes.push_back(int'(bpc.dists[p].scale));
-      hull.lengths.push_back(mq.lengths[p]);
-      hull.terms.push_back(mq.pass_term[p]);
-    end
-    hull.run();
+    blk.area_lo  = 32'h1000_0000 + 32'h10000 * number + 16 * rnd(200);
+    blk.area_hi  = blk.area_lo + blk.code_area;
+    blk.table_lo = 32'h2000_0000 + 32'h1000 * number + 16 * rnd(100);
+    table_size   = 16 + 8 * blk.expected.passes + 8;
+    blk.table_hi = blk.table_lo + 16 * ((table_size + 15) / 16);
+    return blk;
   endfunction
 
-  function automatic lane_block new_block(int number);
-    lane_block   blk;
-    int unsigned table_size;
-    make_block(number);
-    blk            = new();
-    blk.number     = number;
-    blk.bpc        = bpc;
-    blk.mq         = mq;
-    blk.hull       = hull;
-    blk.xcb        = xcb;
-    blk.code_area  = code_area;
-    blk.log_weight = log_weight;
-    blk.area_lo    = 32'h1000_0000 + 32'h10000 * number + 16 * rnd(200);
-    blk.area_hi    = blk.area_lo + code_area;
-    blk.table_lo   = 32'h2000_0000 + 32'h1000 * number + 16 * rnd(100);
-    table_size     = 16 + 8 * mq.kept + 8;
-    blk.table_hi   = blk.table_lo + 16 * ((table_size + 15) / 16);
-    return blk;
+  // Code bytes and pass table from the lane entry of the reference model,
+  // coded into the block's own area. The bit-plane coder sends every pass
+  // whatever the area, so the symbols come from a second coding without one.
+  function automatic void expect_block(lane_block blk);
+    hd_blk_t              params;
+    logic          [31:0] words     [];
+    hd_model_block        unbounded;
+    hd_sym_t              s;
+
+    params            = '0;
+    params.index      = BLOCK_W'(blk.number * 7);
+    params.band       = blk.band;
+    params.width      = 7'(blk.width);
+    params.height     = 7'(blk.height);
+    params.xcb        = 3'(blk.xcb);
+    params.mb         = PLANE_W'(blk.mb);
+    params.style      = blk.style;
+    params.log_weight = LOGW_W'(blk.log_weight);
+    params.code_area  = 24'(blk.code_area);
+    words             = new[blk.height << blk.xcb];
+    foreach (words[i]) words[i] = '0;
+    for (int y = 0; y < int'(blk.height); y++)
+    for (int x = 0; x < int'(blk.width); x++) words[(y<<blk.xcb)+x] = blk.coef[y][x];
+    blk.expected     = model.code_lane_block(params, words);
+    params.code_area = '0;
+    unbounded        = model.code_lane_block(params, words);
+
+    foreach (unbounded.syms[i]) begin
+      s          = '0;
+      s.op       = unbounded.syms[i].op;
+      s.cx       = CX_W'(unbounded.syms[i].cx);
+      s.d        = unbounded.syms[i].d;
+      s.term     = unbounded.syms[i].term;
+      s.reset    = unbounded.syms[i].reset;
+      s.raw_next = unbounded.syms[i].raw_next;
+      blk.syms.push_back(s);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
   // Symbol monitor
   // ---------------------------------------------------------------------------
 
-  // Symbols into the MQ coder are compared with the bit-plane model, so a
-  // failure names the unit that differs first.
+  // Symbols into the MQ coder are compared with the model's symbol stream, so
+  // a failure names the unit that differs first.
   int sym_seen = 0;
 
 
   always @(posedge clk) begin
     if (rst_n && u_dut.symbols.valid && u_dut.symbols.ready) begin
       hd_sym_t expected;
-      if (coding == null || sym_seen >= coding.bpc.syms.size()) begin
+      if (coding == null || sym_seen >= coding.syms.size()) begin
         fail("symbol past the end of the block");
       end
-      expected = coding.bpc.syms[sym_seen];
+      expected = coding.syms[sym_seen];
       if (u_dut.symbols.sym !== expected) begin
         fail($sformatf(
              "symbol %0d: got op %0d cx %0d d %0d term %0d reset %0d raw %0d, model op %0d cx %0d d %0d term %0d reset %0d raw %0d",
@@ -354,7 +356,7 @@ module tb_lane;
 
   task automatic fill_block(lane_block blk);
     int unsigned beats;
-    beats = blk.bpc.height << (blk.xcb - 2);
+    beats = blk.height << (blk.xcb - 2);
     while (!ctl.idle) begin
       @(negedge clk);
     end
@@ -372,7 +374,7 @@ module tb_lane;
       ctl.fill_valid <= 1'b1;
       ctl.fill_addr  <= 10'(b);
       for (int j = 0; j < 4; j++) begin
-        ctl.fill_data[32*j+:32] <= blk.bpc.coef[row][col+j];
+        ctl.fill_data[32*j+:32] <= blk.coef[row][col+j];
       end
       @(negedge clk);
     end
@@ -385,13 +387,12 @@ module tb_lane;
     record.slot       = SLOT_W'(blk.number % 3);
     record.seq        = 4'(blk.number);
     record.index      = BLOCK_W'(blk.number * 7);
-    record.band       = blk.bpc.band;
-    record.width      = 7'(blk.bpc.width);
-    record.height     = 7'(blk.bpc.height);
+    record.band       = blk.band;
+    record.width      = 7'(blk.width);
+    record.height     = 7'(blk.height);
     record.xcb        = 3'(blk.xcb);
-    record.mb         = PLANE_W'(blk.bpc.mb);
-    record.roi_shift  = 5'(blk.bpc.shift);
-    record.style      = blk.bpc.style;
+    record.mb         = PLANE_W'(blk.mb);
+    record.style      = blk.style;
     record.log_weight = LOGW_W'(blk.log_weight);
     record.code_addr  = blk.area_lo;
     record.code_area  = 24'(blk.code_area);
@@ -460,7 +461,8 @@ module tb_lane;
     end
   endtask
 
-  // Completions in start order, each checked against its block's models.
+  // Completions in start order, each checked against its block's expected
+  // results.
   // The check runs in the clock that done_valid is seen, before done_ready.
   initial begin
     forever begin
@@ -521,9 +523,9 @@ module tb_lane;
     int          number;
 
     number       = blk.number;
-    final_length = (blk.mq.kept == 0) ? 0 : blk.mq.lengths[blk.mq.kept-1];
-    if (done.index != BLOCK_W'(number * 7) || done.passes != PASS_W'(blk.mq.kept) ||
-        done.length != LEN_W'(final_length) || done.area_overflow != blk.mq.stopped ||
+    final_length = blk.expected.final_length();
+    if (done.index != BLOCK_W'(number * 7) || done.passes != PASS_W'(blk.expected.passes) ||
+        done.length != LEN_W'(final_length) || done.area_overflow != blk.expected.area_overflow ||
         done.slot != SLOT_W'(number % 3) || done.seq != 4'(number)) begin
       fail($sformatf(
            "block %0d: completion passes %0d length %0d overflow %0d, expected %0d %0d %0d",
@@ -531,22 +533,22 @@ module tb_lane;
            done.passes,
            done.length,
            done.area_overflow,
-           blk.mq.kept,
+           blk.expected.passes,
            final_length,
-           blk.mq.stopped
+           blk.expected.area_overflow
            ));
     end
 
     // code bytes
     for (int i = 0; i < final_length; i++) begin
-      if (read_byte(blk.area_lo + i) != blk.mq.bytes[i]) begin
-        for (int p = 0; p < blk.mq.kept; p++) begin
-          $display("pass %0d: bytes %0d term %0d length %0d", p, blk.mq.pass_count[p],
-                   blk.mq.pass_term[p], blk.mq.lengths[p]);
+      if (read_byte(blk.area_lo + i) != blk.expected.data[i]) begin
+        for (int p = 0; p < blk.expected.passes; p++) begin
+          $display("pass %0d: term %0d length %0d", p, blk.expected.term[p],
+                   blk.expected.length[p]);
         end
         for (int j = (i > 6 ? i - 6 : 0); j < i + 6 && j < final_length; j++) begin
           $display("byte %0d: got %02h expected %02h", j, read_byte(blk.area_lo + j),
-                   blk.mq.bytes[j]);
+                   blk.expected.data[j]);
         end
         fail($sformatf(
              "block %0d code byte %0d: got %02h, expected %02h",
@@ -555,43 +557,43 @@ module tb_lane;
              read_byte(
                  blk.area_lo + i
              ),
-             blk.mq.bytes[i]
+             blk.expected.data[i]
              ));
       end
     end
 
     // summary
     word = read_word(blk.table_lo);
-    if (word[7:0] != 8'(blk.mq.kept) || word[15:8] != 8'(blk.bpc.zero_planes) ||
-        word[16] != blk.mq.stopped || word[63:32] != 32'(final_length)) begin
+    if (word[7:0] != 8'(blk.expected.passes) || word[15:8] != 8'(blk.expected.zero_planes) ||
+        word[16] != blk.expected.area_overflow || word[63:32] != 32'(final_length)) begin
       fail($sformatf("block %0d summary %016h", number, word));
     end
     word = read_word(blk.table_lo + 8);
-    if (word[31:0] != 32'(blk.hull.hull_points) || word[63:32] != 32'(number * 7)) begin
+    if (word[31:0] != 32'(blk.expected.hull_points) || word[63:32] != 32'(number * 7)) begin
       fail($sformatf("block %0d summary hull points and index %016h", number, word));
     end
 
     // pass entries
-    for (int p = 0; p < blk.mq.kept; p++) begin
+    for (int p = 0; p < blk.expected.passes; p++) begin
       word = read_word(blk.table_lo + 16 + 8 * p);
-      if (word[23:0] != 24'(blk.mq.lengths[p]) || word[24] != blk.mq.pass_term[p] ||
-          word[25] != blk.hull.hull[p] || word[47:32] != 16'(blk.hull.slope[p]) ||
+      if (word[23:0] != 24'(blk.expected.length[p]) || word[24] != blk.expected.term[p] ||
+          word[25] != blk.expected.hull[p] || word[47:32] != 16'(blk.expected.slope[p]) ||
           word[63:48] != 16'd0) begin
         fail($sformatf(
              "block %0d pass %0d entry %016h, expected length %0d term %0d hull %0d slope %0d",
              number,
              p,
              word,
-             blk.mq.lengths[p],
-             blk.mq.pass_term[p],
-             blk.hull.hull[p],
-             blk.hull.slope[p]
+             blk.expected.length[p],
+             blk.expected.term[p],
+             blk.expected.hull[p],
+             blk.expected.slope[p]
              ));
       end
     end
-    total_passes += blk.mq.kept;
+    total_passes += blk.expected.passes;
     total_bytes += final_length;
-    if (blk.mq.stopped) begin
+    if (blk.expected.area_overflow) begin
       stopped_blocks++;
     end
   endfunction
@@ -623,6 +625,8 @@ module tb_lane;
     void'($value$plusargs("flush_every=%d", flush_every));
     void'($value$plusargs("reset_every=%d", reset_every));
     rng_state = seed * 32'h9e3779b9 + 32'h2468ace;
+    model_mem = new();
+    model     = new(model_mem);
     if (rng_state == 0) begin
       rng_state = 1;
     end

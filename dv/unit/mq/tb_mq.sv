@@ -3,12 +3,14 @@
 // MQ coder testbench against the reference model
 // =============================================================================
 
-`include "mq_model.sv"
-
 module tb_mq;
 
   import hd_pkg::*;
   import hd_mq_pkg::*;
+  import hd_model_pkg::hd_model_mq;
+  import hd_model_pkg::hd_model_block;
+  import hd_model_pkg::hd_model_coder;
+  import hd_model_pkg::sym_t;
 
   typedef struct {
     bit          last;
@@ -117,16 +119,33 @@ module tb_mq;
     return s;
   endfunction
 
-  // One block: symbols into a local queue and the model's results
-  function automatic void make_block(string block_mode, ref hd_sym_t syms[$], ref mq_model model);
-    int passes;
-    bit term_all;
-    bit reset_all;
-    int bias[19];
+  function automatic sym_t model_sym(hd_sym_t s);
+    sym_t m;
+    m.op       = s.op;
+    m.cx       = int'(s.cx);
+    m.d        = s.d;
+    m.term     = s.term;
+    m.reset    = s.reset;
+    m.raw_next = s.raw_next;
+    return m;
+  endfunction
 
-    bit bypass;
-    model  = new(area, pterm);
-    syms   = {};
+  hd_model_coder coder;
+
+  // One block: symbols into a local queue, coded by the reference model. The
+  // tracker follows the context states that the skewed modes draw from.
+  function automatic void make_block(string block_mode, ref hd_sym_t syms[$],
+                                     ref hd_model_block expected);
+    int         passes;
+    bit         term_all;
+    bit         reset_all;
+    int         bias     [19];
+    bit         bypass;
+    hd_model_mq tracker;
+    sym_t       stream   [$];
+
+    tracker = new();
+    syms    = {};
     passes = (rnd(10) == 0) ? 0 : 1 + rnd(24);
     if (block_mode == "bypass") begin
       passes = 1 + rnd(40);
@@ -160,7 +179,6 @@ module tb_mq;
       for (int k = 0; k < count && raw; k++) begin
         bit d;
         d = (rnd(100) < bias[k%19]);
-        model.encode_raw(d);
         syms.push_back(make_sym(SYM_RAW, 0, d, 1'b0, 1'b0));
       end
       for (int k = 0; k < count && !raw; k++) begin
@@ -168,23 +186,23 @@ module tb_mq;
         bit d;
         cx = (block_mode == "deep") ? rnd(2) : rnd(19);
         if (block_mode == "mps") begin
-          d = model.mps[cx];
+          d = tracker.mps[cx];
         end else if (block_mode == "lps") begin
-          d = !model.mps[cx];
+          d = !tracker.mps[cx];
         end else if (block_mode == "deep") begin
           // long MPS runs reach the small Qe states, then one LPS shifts far
-          d = (rnd(3000) == 0) ? !model.mps[cx] : model.mps[cx];
+          d = (rnd(3000) == 0) ? !tracker.mps[cx] : tracker.mps[cx];
         end else begin
           d = (rnd(100) < bias[cx]);
         end
-        model.encode(cx, d);
+        tracker.encode(cx, d);
         syms.push_back(make_sym(SYM_CX, cx, d, 1'b0, 1'b0));
       end
       // bypass ends a segment after the fourth cleanup, each raw
       // refinement pass and each later cleanup pass
       term = term_all || (p == passes - 1) || (raw != raw_next) ||
           (bypass && p >= 9 && (p % 3) == 0);
-      model.pass_end(term, reset_all, raw_next);
+      if (reset_all) tracker.reset_contexts();
       begin
         hd_sym_t s;
         s          = make_sym(SYM_PASS_END, 0, 1'b0, term, reset_all);
@@ -192,8 +210,13 @@ module tb_mq;
         syms.push_back(s);
       end
     end
-    model.block_end();
     syms.push_back(make_sym(SYM_BLOCK_END, 0, 1'b0, 1'b0, 1'b0));
+
+    foreach (syms[i]) stream.push_back(model_sym(syms[i]));
+    expected           = new();
+    expected.code_area = area;
+    expected.style     = pterm ? (1 << STYLE_PTERM) : 0;
+    coder.code_stream(expected, stream);
   endfunction
 
   // Raw significance and refinement passes from the fifth plane on
@@ -201,52 +224,58 @@ module tb_mq;
     return (p >= 10) && ((p % 3) != 0);
   endfunction
 
-  function automatic void add_block(ref hd_sym_t syms[$], ref mq_model model);
+  function automatic void add_block(ref hd_sym_t syms[$], ref hd_model_block expected);
     block_expect expect_block;
     len_item_t   item;
+    int          pass_ends;
+    pass_ends = 0;
     foreach (syms[i]) begin
       sym_queue.push_back(syms[i]);
       if (syms[i].op == SYM_CX) begin
         pairs++;
       end else if (syms[i].op == SYM_RAW) begin
         raw_pairs++;
+      end else if (syms[i].op == SYM_PASS_END) begin
+        pass_ends++;
       end
     end
     expect_block          = new();
-    expect_block.bytes    = model.bytes;
-    expect_block.overflow = model.stopped;
+    expect_block.bytes    = expected.data;
+    expect_block.overflow = expected.area_overflow;
     block_expected.push_back(expect_block);
-    total_bytes += model.bytes.size();
-    for (int p = 0; p < model.passes_seen; p++) begin
+    total_bytes += expected.data.size();
+
+    // one record per pass end, those past an area stop dropped, then the totals
+    for (int p = 0; p < pass_ends; p++) begin
       item.last     = 1'b0;
       item.overflow = 1'b0;
       item.pass     = p;
-      item.dropped  = (p >= model.kept);
-      item.length   = item.dropped ? 0 : model.lengths[p];
-      item.term     = item.dropped ? 0 : model.pass_term[p];
+      item.dropped  = (p >= expected.passes);
+      item.length   = item.dropped ? 0 : expected.length[p];
+      item.term     = item.dropped ? 0 : expected.term[p];
       len_expected.push_back(item);
     end
     item.last     = 1'b1;
     item.dropped  = 1'b0;
-    item.overflow = model.stopped;
-    item.pass     = model.kept;
-    item.length   = (model.kept == 0) ? 0 : model.lengths[model.kept-1];
+    item.overflow = expected.area_overflow;
+    item.pass     = expected.passes;
+    item.length   = expected.final_length();
     item.term     = 1'b0;
     len_expected.push_back(item);
-    if (model.carry_ff_term) begin
+    if (coder.carry_ff_flushes != 0) begin
       carry_blocks++;
     end
-    if (model.stopped) begin
+    if (expected.area_overflow) begin
       stopped_blocks++;
     end
-    if (model.longest_shift > longest_shift) begin
-      longest_shift = model.longest_shift;
+    if (coder.mq.longest_shift > longest_shift) begin
+      longest_shift = coder.mq.longest_shift;
     end
   endfunction
 
   function automatic void build_test();
-    hd_sym_t syms  [$];
-    mq_model model;
+    hd_sym_t       syms [$];
+    hd_model_block model;
     for (int n = 0; n < blocks; n++) begin
       if (mode == "carry") begin
         // search for a flush whose carry turns the buffered byte into 0xFF
@@ -257,7 +286,7 @@ module tb_mq;
           if (tries > 200000) begin
             fail("no block with a carry into 0xFF at termination found");
           end
-        end while (!model.carry_ff_term);
+        end while (coder.carry_ff_flushes == 0);
       end else if (mode == "rawff") begin
         // search for a raw pass that ends on a held 0xFF
         int tries = 0;
@@ -267,7 +296,7 @@ module tb_mq;
           if (tries > 200000) begin
             fail("no block with a raw pass ending on 0xFF found");
           end
-        end while (!model.raw_ff_end);
+        end while (coder.raw_ff_ends == 0);
       end else if (mode == "mix") begin
         case (rnd(
             4
@@ -415,6 +444,7 @@ module tb_mq;
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("area=%d", area));
     pterm = $test$plusargs("pterm");
+    coder = new();
     rng_state = seed * 32'h9e3779b9 + 32'h1234567;
     if (rng_state == 0) begin
       rng_state = 1;

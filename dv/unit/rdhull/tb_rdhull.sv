@@ -3,12 +3,12 @@
 // Hull and pass table testbench against the reference model
 // =============================================================================
 
-`include "rdhull_model.sv"
-
 module tb_rdhull;
 
   import hd_pkg::*;
   import hd_mq_pkg::*;
+  import hd_model_pkg::hd_model_block;
+  import hd_model_pkg::hd_model_coder;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -93,9 +93,17 @@ module tb_rdhull;
     $fatal(1, reason);
   endfunction
 
+  // Reports and lengths of every pass of one block, dropped ones included
+  class pass_stream;
+    int sums   [$];
+    int planes [$];
+    int lengths[$];
+    bit terms  [$];
+  endclass
+
   // Pass stream of one block, shaped like a real plane sequence
-  function automatic rdhull_model make_block(output int kept, output bit stopped, output int total);
-    rdhull_model         model = new();
+  function automatic pass_stream make_block(output int kept, output bit stopped, output int total);
+    pass_stream          stream = new();
     int                  plane;
     int                  length = 0;
     int                  count;
@@ -134,22 +142,24 @@ module tb_rdhull;
       if (rnd(4) != 0) begin
         length += rnd(200);
       end
-      model.sums.push_back(sum);
-      model.planes.push_back(q);
-      model.lengths.push_back(length);
-      model.terms.push_back(rnd(5) == 0 || p == count - 1);
+      stream.sums.push_back(sum);
+      stream.planes.push_back(q);
+      stream.lengths.push_back(length);
+      stream.terms.push_back(rnd(5) == 0 || p == count - 1);
     end
-    total = (kept == 0) ? 0 : model.lengths[kept-1];
-    return model;
+    total = (kept == 0) ? 0 : stream.lengths[kept-1];
+    return stream;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Block loop
   // ---------------------------------------------------------------------------
 
-  rdhull_model model;
-  rdhull_model kept_model;
-  int          kept;
+  hd_model_coder coder;
+  pass_stream    stream;
+  hd_model_block expected;
+  byte unsigned  table_bytes[$];
+  int            kept;
   bit          stopped;
   int          total;
   int          number;
@@ -160,17 +170,28 @@ module tb_rdhull;
   int          sent_len = 0;
   int          line = 0;
 
+  // The kept passes go through the hull of the reference model, and the pass
+  // table it writes is the expected table
   function automatic void prepare_block();
-    model      = make_block(kept, stopped, total);
-    kept_model = new();
+    stream                 = make_block(kept, stopped, total);
+    expected               = new();
+    expected.index         = int'(BLOCK_W'(number));
+    expected.zero_planes   = number % 40;
+    expected.passes        = kept;
+    expected.area_overflow = stopped;
+    expected.pass_sums     = new[kept];
+    expected.plane_q       = new[kept];
+    expected.length        = new[kept];
+    expected.term          = new[kept];
     for (int p = 0; p < kept; p++) begin
-      kept_model.sums.push_back(model.sums[p]);
-      kept_model.planes.push_back(model.planes[p]);
-      kept_model.lengths.push_back(model.lengths[p]);
-      kept_model.terms.push_back(model.terms[p] || (stopped && p == kept - 1));
+      expected.pass_sums[p] = stream.sums[p];
+      expected.plane_q[p]   = stream.planes[p];
+      expected.length[p]    = stream.lengths[p];
+      expected.term[p]      = stream.terms[p] || (stopped && p == kept - 1);
     end
-    kept_model.weight = int'(rnd(6000)) - 2000;
-    kept_model.run();
+    expected.log_weight = int'(rnd(6000)) - 2000;
+    coder.rate_points(expected);
+    expected.pass_table(table_bytes);
     lines     = 1 + (kept + 1) / 2;
     sent_dist = 0;
     sent_len  = 0;
@@ -181,8 +202,8 @@ module tb_rdhull;
     hd_dist_t report;
     report       = '0;
     report.pass  = PASS_W'(pass);
-    report.scale = 7'(model.planes[pass]);
-    report.sum   = DIST_W'(model.sums[pass]);
+    report.scale = 7'(stream.planes[pass]);
+    report.sum   = DIST_W'(stream.sums[pass]);
     return report;
   endfunction
 
@@ -199,7 +220,7 @@ module tb_rdhull;
       sent_dist <= next_dist;
       sent_len  <= next_len;
       if (!dist_valid || dist_ready) begin
-        if (next_dist < model.sums.size() && rnd(100) >= gap_pct) begin
+        if (next_dist < stream.sums.size() && rnd(100) >= gap_pct) begin
           dist_valid <= 1'b1;
           dist_data  <= make_dist(next_dist);
         end else begin
@@ -207,10 +228,10 @@ module tb_rdhull;
         end
       end
       if (!len_valid || len_ready) begin
-        if (next_len <= model.sums.size() && rnd(100) >= gap_pct) begin
+        if (next_len <= stream.sums.size() && rnd(100) >= gap_pct) begin
           len_valid <= 1'b1;
           len_data  <= '0;
-          if (next_len == model.sums.size()) begin
+          if (next_len == stream.sums.size()) begin
             len_data.last        <= 1'b1;
             len_data.overflow    <= stopped;
             len_data.passes      <= PASS_W'(kept);
@@ -218,8 +239,8 @@ module tb_rdhull;
           end else begin
             len_data.pass.pass   <= PASS_W'(next_len);
             len_data.dropped     <= (next_len >= kept);
-            len_data.pass.length <= LEN_W'(model.lengths[next_len]);
-            len_data.pass.term   <= model.terms[next_len] || (stopped && next_len == kept - 1);
+            len_data.pass.length <= LEN_W'(stream.lengths[next_len]);
+            len_data.pass.term   <= stream.terms[next_len] || (stopped && next_len == kept - 1);
           end
         end else begin
           len_valid <= 1'b0;
@@ -230,7 +251,7 @@ module tb_rdhull;
 
   // table lines
   always @(posedge clk) begin
-    logic [127:0] expected;
+    logic [127:0] expected_line;
     logic [ 15:0] expected_strb;
     table_ready <= rnd(100) >= stall_pct;
     if (rst_n && table_valid && table_ready) begin
@@ -238,31 +259,15 @@ module tb_rdhull;
         fail("table line outside a block");
       end
       expected_strb = '1;
-      expected      = '0;
-      if (line == 0) begin
-        expected[7:0]    = 8'(kept);
-        expected[15:8]   = 8'(number % 40);
-        expected[16]     = stopped;
-        expected[63:32]  = 32'(total);
-        expected[95:64]  = 32'(kept_model.hull_points);
-        expected[127:96] = 32'(BLOCK_W'(number));
-      end else begin
+      for (int i = 0; i < 16; i++) expected_line[8*i+:8] = table_bytes[16*line+i];
+      if (line != 0) begin
         for (int half = 0; half < 2; half++) begin
-          int p;
-          p = 2 * (line - 1) + half;
-          if (p < kept) begin
-            expected[64*half+:24]    = 24'(kept_model.lengths[p]);
-            expected[64*half+24]     = kept_model.terms[p];
-            expected[64*half+25]     = kept_model.hull[p];
-            expected[64*half+32+:16] = 16'(kept_model.slope[p]);
-          end else begin
-            expected_strb[8*half+:8] = '0;
-          end
+          if (2 * (line - 1) + half >= kept) expected_strb[8*half+:8] = '0;
         end
       end
       if ((table_line.data & strb_mask(
               table_line.strb
-          )) !== expected || table_line.strb !== expected_strb ||
+          )) !== expected_line || table_line.strb !== expected_strb ||
               table_line.last !== (line == lines - 1)) begin
         fail($sformatf(
              "block %0d line %0d: got %032h strb %04h last %0d, expected %032h strb %04h",
@@ -271,7 +276,7 @@ module tb_rdhull;
              table_line.data,
              table_line.strb,
              table_line.last,
-             expected,
+             expected_line,
              expected_strb
              ));
       end
@@ -294,7 +299,7 @@ module tb_rdhull;
     number = block_number;
     prepare_block();
     index      = BLOCK_W'(number);
-    log_weight = LOGW_W'(kept_model.weight);
+    log_weight = LOGW_W'(expected.log_weight);
     start      = 1'b1;
     @(negedge clk);
     start             = 1'b0;
@@ -305,19 +310,19 @@ module tb_rdhull;
     block_active      = 1'b1;
     wait (block_done);
     @(negedge clk);
-    if (sent_dist != model.sums.size() || sent_len != model.sums.size() + 1) begin
+    if (sent_dist != stream.sums.size() || sent_len != stream.sums.size() + 1) begin
       fail($sformatf(
            "block %0d: %0d/%0d reports and %0d/%0d lengths taken",
            number,
            sent_dist,
-           model.sums.size(),
+           stream.sums.size(),
            sent_len,
-           model.sums.size() + 1
+           stream.sums.size() + 1
            ));
     end
     block_active = 1'b0;
     block_done   = 1'b0;
-    hull_total += kept_model.hull_points;
+    hull_total += expected.hull_points;
     pass_total += kept;
   endtask
 
@@ -346,6 +351,7 @@ module tb_rdhull;
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("stall=%d", stall_pct));
     rng_state = seed * 32'h9e3779b9 + 32'h7654321;
+    coder = new();
     if (rng_state == 0) begin
       rng_state = 1;
     end
