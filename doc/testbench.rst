@@ -348,6 +348,21 @@ transaction and keeps the memory contents. The knobs are listed below.
      - none
      - Address ranges that answer reads or writes with ``SLVERR`` or
        ``DECERR``
+   * - ``triggers``
+     - none
+     - One error response each, on the n-th burst of one port, channel and
+       ID range inside an address range, on every beat or on one beat
+   * - ``error_storm``
+     - off
+     - ``SLVERR`` on every response, so that errors meet an abort in
+       progress
+   * - ``respond_from``
+     - none
+     - No new response on a port before this clock
+   * - ``pair_cycle``
+     - none
+     - The R beat of one port and the B response of the other carry an
+       error in this clock
 
 3.5 Plusargs
 ------------
@@ -523,7 +538,104 @@ listed below.
      - ``regress.list``: three ``constrained`` seeds, ``r1_sweep`` and
        ``multi_tile``
 
-4.3 Performance
+4.3 Errors, abort, reset and concurrent requests
+------------------------------------------------
+
+The tests of ``hd_tb_tests_err.svh`` run on the default build. Each fault
+run submits five single-tile images of 32 x 32 samples, so three tiles are
+in flight when the fault lands on the second. A burst is given to a client
+by its port, channel and ID and by the DRAM area of the descriptor that it
+falls in: the source, the coefficient, code-byte and pass-table regions of
+the tile's slot (encoder specification, section 9) and the output. Slots
+are taken in turn from the first one written. A tile is taken to be in a
+stage from its first burst of that stage: its first pixel read (front),
+block fetch or lane write (coding), pass-table read with ID 0 (rate), and
+pass-table or code-byte read with ID 1 or codestream write (packet).
+
+Every abort is checked as follows: the entries of the tiles in flight are
+written oldest first with the cause's result on the faulting tile (interface
+datasheet, section 8.2) and ``ABORTED`` on the others, with no bytes; no
+address is presented after the clock following the start of the abort; the
+first entry is written with both ports idle and at least eight clocks after
+the start; the queue halts with ``BUSY`` set until then; the interrupt
+rises; ``WORK_BASE`` is locked while descriptors are queued and ``ABORT`` is
+ignored while halted. ``RESUME`` must then finish the queued tiles and
+``FLUSH`` must drop them, and a new tile must match the model.
+
+The tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``err_axi``
+     - An error response on one client (``+client``: ``pixel``,
+       ``coef_write``, ``fetch``, ``lane_code``, ``lane_table``, ``rate``,
+       ``packet_table``, ``packet_code``, ``output``) of the second tile,
+       ``SLVERR`` or ``DECERR`` (``+decerr``), on every beat of the burst or
+       on one, then ``RESUME`` or ``FLUSH`` (``+flush``); ``+storm`` answers
+       every later response with an error as well
+   * - ``err_pair``
+     - Error responses on a port A read and a port B write in one clock;
+       port A's is reported
+   * - ``err_abort``
+     - ``CTRL.ABORT`` in the front, coding, rate or packet stage of the
+       second tile, or while port B takes no write data and gives no
+       response for 3,000 clocks (``+stage=held``), where the halt must wait
+   * - ``err_out_full``
+     - A capacity of about half the second tile's size: ``OUT_FULL`` with
+       ``OUT_CAP`` bytes, equal to the model's first bytes, nothing written
+       past them, and the other tiles aborted
+   * - ``err_coef_overflow``
+     - A 16 x 16 pattern that overflows Mb with one guard bit as the second
+       tile: ``COEF_OVERFLOW`` and the other tiles aborted
+   * - ``err_area``
+     - 4 x 4 blocks of full-scale 16-bit noise at odd origins with
+       terminate-all and segmentation symbols, which the code-byte bound
+       must hold without ``AREA_OVERFLOW``
+   * - ``err_budget``
+     - A first-layer budget of 1 to 13 bytes between two ordinary tiles:
+       ``OK`` with ``BUDGET_IMPOSSIBLE`` and the model's bytes
+   * - ``err_refuse_all``
+     - One descriptor for each of the nineteen refusal reasons, each with
+       its entry, ``DONE`` and ``ERROR`` raised together, the interrupt, and
+       no AXI transaction; then refusals between tiles in flight
+   * - ``err_reset``
+     - Reset in the front, coding, rate or packet stage, or just after a
+       codestream write address (``+stage``); an access in the first clock
+       after it, the reset values, no AXI traffic, ``SLOT_SIZE`` and
+       ``NO_MAIN`` refusals, then a new tile
+   * - ``err_reset_state``
+     - A one-clock reset from random initial state, reset during the copy
+       of a ``SUBMIT`` and in the access clock of a read, reset while
+       halted, and a new job whose first access is in the first clock after
+       reset
+   * - ``err_race``
+     - A request swept from four clocks before to four clocks after the
+       clock of a status write (``+row``): ``STAT_POP`` on an empty queue
+       and behind an old entry, a ``STAT_INFO`` read, ``SUBMIT`` on a full
+       queue, a ``PERF_CTRL`` clear, an ``IRQ_STATUS`` clear and
+       ``CTRL.ABORT``
+
+``dv/top/tests.list`` holds the ``DECERR`` run of every client with
+``FLUSH``, one ``SLVERR`` run with ``RESUME``, and the shorter abort, reset
+and queue tests. The other ``SLVERR`` runs, the rate, packet and held
+aborts, ``err_area``, the ``err_race`` rows and runs with random DRAM
+timing are in ``dv/top/regress.list``, because each takes 20 s to a few
+minutes.
+
+The clock of a status write is taken as the clock before the ``DONE``
+interrupt rises, because the interrupt is high while a cause is pending.
+The runs of ``err_race`` repeat the same stimulus from reset with the DRAM
+answering in issue order, so each status write falls in the same clock.
+The first clock of every reset after the first is checked by
+``reset_entry_quiet`` in ``hd_tb_axi_chk``, and the observer of these tests
+checks ``pready``, ``pslverr`` and ``irq`` in every clock with ``rst_n``
+low.
+
+4.4 Performance
 ---------------
 
 ``dv/top/perf.list`` runs outside CI through ``make perf``. Each test encodes

@@ -75,4 +75,13 @@ module hd_tb_axi_chk #(
   else
     hd_tb_pkg::hd_tb_report::error($sformatf("%s: VALID or READY output high during reset", PORT));
 
+  // The interface datasheet keeps these outputs low for as long as rst_n is
+  // low, so the first clock of a later reset is checked too.
+  reset_entry_quiet :
+  assert property (@(posedge bus.clk) disable iff (!reset_seen) !bus.rst_n
+                   |-> !(bus.awvalid || bus.wvalid || bus.arvalid || bus.rready || bus.bready))
+  else
+    hd_tb_pkg::hd_tb_report::error($sformatf(
+                                   "%s: VALID or READY output high in the first clock of reset", PORT));
+
 endmodule

@@ -14,6 +14,26 @@ typedef struct {
   bit [1:0]    resp;
 } hd_tb_error_range_t;
 
+// One error response on the n-th burst of a client inside an address range
+class hd_tb_error_trigger;
+  string       port;
+  bit          on_write;
+  int          id_lo;
+  int          id_hi;
+  int unsigned lo;
+  int unsigned hi;
+  int          skip;
+  bit    [1:0] resp       = 2'b10;
+  int          beat       = -1;
+
+  // the burst that took the error
+  bit          fired;
+  longint      cycle;
+  int          id;
+  int unsigned addr;
+  int          len;
+endclass
+
 class hd_tb_dram_cfg;
   int                 read_latency      = 100;
   int                 read_jitter       = 0;
@@ -33,6 +53,20 @@ class hd_tb_dram_cfg;
   int                 slow_write_id     = -1;
   int                 slow_write_latency = 0;
   hd_tb_error_range_t errors       [$];
+  hd_tb_error_trigger triggers     [$];
+
+  // Error on every response once set, so that late errors meet an abort
+  bit                 error_storm;
+
+  // No new response on a port before its respond_from. In clock pair_cycle
+  // the R beat of pair_read_port and the B response of pair_write_port
+  // carry pair_resp.
+  longint             respond_from [string];
+  longint             pair_cycle        = -1;
+  string              pair_read_port    = "";
+  string              pair_write_port   = "";
+  bit                 [1:0] pair_resp   = 2'b10;
+  longint             pair_seen    [string];
 
   // random latency and backpressure on every channel
   function void randomize_knobs(hd_tb_rand rng);
@@ -116,6 +150,7 @@ class hd_tb_burst;
   longint              due;
   longint              order;
   bit          [  1:0] resp;
+  int                  error_beat = -1;
   int                  beat;
   bit          [127:0] data     [$];
   bit          [ 15:0] strb     [$];
@@ -185,6 +220,27 @@ class hd_tb_axi_slave;
     return 2'b00;
   endfunction
 
+  function void apply_triggers(hd_tb_burst burst, bit on_write);
+    foreach (cfg.triggers[i]) begin
+      hd_tb_error_trigger trigger = cfg.triggers[i];
+      if (trigger.fired || trigger.port != name || trigger.on_write != on_write) continue;
+      if (burst.id < trigger.id_lo || burst.id > trigger.id_hi) continue;
+      if (burst.addr < trigger.lo || burst.addr >= trigger.hi) continue;
+      if (trigger.skip > 0) begin
+        trigger.skip--;
+        continue;
+      end
+      trigger.fired = 1;
+      trigger.cycle = cycle;
+      trigger.id    = burst.id;
+      trigger.addr  = burst.addr;
+      trigger.len   = burst.len;
+      burst.resp    = trigger.resp;
+      if (trigger.beat >= 0) burst.error_beat = (trigger.beat > burst.len) ? burst.len : trigger.beat;
+      return;
+    end
+  endfunction
+
   function void mark(hd_tb_burst burst);
     for (int i = 0; i <= burst.len; i++) begin
       int unsigned line = (burst.addr >> 4) + i;
@@ -214,6 +270,7 @@ class hd_tb_axi_slave;
     burst.due   = cycle + cfg.read_latency + rng.range(0, cfg.read_jitter);
     burst.order = order++;
     burst.resp  = error_resp(burst.addr, burst.len, 0);
+    if (burst.resp == 2'b00) apply_triggers(burst, 0);
     for (int i = 0; i <= burst.len; i++) begin
       int unsigned line = (burst.addr >> 4) + i;
       if (mem.pending.exists(line))
@@ -235,6 +292,7 @@ class hd_tb_axi_slave;
     burst.len   = vif.cb.awlen;
     burst.order = order++;
     burst.resp  = error_resp(burst.addr, burst.len, 1);
+    if (burst.resp == 2'b00) apply_triggers(burst, 1);
     mark(burst);
     if (cfg.slow_write_id >= 0 && burst.id != cfg.slow_write_id)
       foreach (writes[i])
@@ -296,8 +354,10 @@ class hd_tb_axi_slave;
   endfunction
 
   function void drive_r();
+    bit [1:0] resp;
     if (r_current == null) begin
       int index;
+      if (held()) return;
       if (rng.chance(cfg.r_gap_pct)) return;
       index = pick(reads, 0);
       if (index < 0) return;
@@ -307,7 +367,13 @@ class hd_tb_axi_slave;
     vif.cb.rvalid <= 1'b1;
     vif.cb.rid <= 5'(r_current.id);
     vif.cb.rdata <= mem.read_line((r_current.addr >> 4) + r_current.beat);
-    vif.cb.rresp <= r_current.resp;
+    resp = (r_current.error_beat < 0 || r_current.error_beat == r_current.beat) ? r_current.resp : 2'b00;
+    if (cfg.error_storm) resp = 2'b10;
+    if (cycle == cfg.pair_cycle && cfg.pair_read_port == name) begin
+      resp = cfg.pair_resp;
+      cfg.pair_seen[{name, "r"}] = cycle;
+    end
+    vif.cb.rresp <= resp;
     vif.cb.rlast <= (r_current.beat == r_current.len);
     r_valid = 1;
   endfunction
@@ -315,12 +381,18 @@ class hd_tb_axi_slave;
   function void drive_b();
     int index;
     if (b_valid) return;
+    if (held()) return;
     if (rng.chance(cfg.b_gap_pct)) return;
     index = pick(writes, 1);
     if (index < 0) return;
     b_current = writes[index];
     writes.delete(index);
     unmark(b_current);
+    if (cfg.error_storm) b_current.resp = 2'b10;
+    if (cycle == cfg.pair_cycle && cfg.pair_write_port == name) begin
+      b_current.resp = cfg.pair_resp;
+      cfg.pair_seen[{name, "b"}] = cycle;
+    end
     if (b_current.resp == 2'b00)
       foreach (b_current.data[i])
       mem.write_line((b_current.addr >> 4) + i, b_current.data[i], b_current.strb[i]);
@@ -354,7 +426,8 @@ class hd_tb_axi_slave;
       if (vif.cb.wvalid && w_ready) accept_w();
       if (r_valid && vif.cb.rready) begin
         read_beats++;
-        if (r_current.resp != 2'b00 && r_current.beat == 0) error_responses++;
+        if (r_current.resp != 2'b00 && r_current.beat == (r_current.error_beat < 0 ? 0 : r_current.error_beat))
+          error_responses++;
         r_current.beat++;
         if (r_current.beat > r_current.len) r_current = null;
         r_valid = 0;
@@ -378,6 +451,10 @@ class hd_tb_axi_slave;
       end
     end
   endtask
+
+  function bit held();
+    return cfg.respond_from.exists(name) && cycle < cfg.respond_from[name];
+  endfunction
 
   // Long write stalls on one port, a window at the start of every period
   function bit write_stalled();

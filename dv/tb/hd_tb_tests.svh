@@ -1042,6 +1042,11 @@ class hd_tb_tests;
   // Dispatch
   // ---------------------------------------------------------------------------
 
+  // Tests of other files override this
+  virtual task run_extra(string name);
+    hd_tb_report::error({"unknown test ", name});
+  endtask
+
   task run(string name);
     case (name)
       "regs":              test_regs();
@@ -1072,7 +1077,7 @@ class hd_tb_tests;
       "corner_roi_planes": test_corner_roi_planes();
       "corner_tiny_budget": test_corner_tiny_budget();
       "output_hold":       test_output_hold();
-      default:             hd_tb_report::error({"unknown test ", name});
+      default:             run_extra(name);
     endcase
     env.wait_cycles(20);
     if (env.a_monitor.open_count() + env.b_monitor.open_count() != 0)

@@ -145,13 +145,13 @@ module tb_top #(
   // Test
   // ---------------------------------------------------------------------------
 
-  hd_tb_env   env;
-  hd_tb_tests tests;
-  int         seed;
-  string      name;
-  longint     max_cycles;
-  int         cpu_seconds;
-  string      work_dir;
+  hd_tb_env       env;
+  hd_tb_tests_err tests;
+  int             seed;
+  string          name;
+  longint         max_cycles;
+  int             cpu_seconds;
+  string          work_dir;
 
   import "DPI-C" function void hd_tb_cpu_limit(int seconds);
 
