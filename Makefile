@@ -18,16 +18,17 @@ PARAMS_default :=
 PARAMS_small   := -GNUM_CODERS=4 -GCB_MAX_LOG2=4 -GLEVELS_MAX=1
 PARAMS_mid     := -GNUM_CODERS=8 -GCB_MAX_LOG2=5 -GLEVELS_MAX=3
 
-.PHONY: all ci lint lint-verilator lint-slang test perf elab formal mutants synth pnr tables clean
+.PHONY: all ci lint lint-verilator lint-slang test coverage perf elab formal mutants synth pnr tables clean
 
 all: ci
 
 # The test command: static checks and proofs side by side, then mutants,
-# then the tests, whose summary closes the log
+# then the tests on coverage builds, then the coverage check. The check runs
+# even when a test fails, so the figure is always in the log.
 ci:
 	$(MAKE) -j 4 lint elab formal
 	$(MAKE) mutants
-	$(MAKE) test
+	$(MAKE) test COVERAGE=1; status=$$?; $(MAKE) coverage && exit $$status
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -57,8 +58,15 @@ lint-slang:
 # share one checkout
 TEST_BUILD  ?= $(BUILD)/test
 
+# COVERAGE=1 builds every testbench with line and user coverage, and each
+# test writes its own data file for make coverage
 test:
-	python3 scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(T),--only $(T))
+	python3 scripts/run_tests.py --jobs $(JOBS) --build $(TEST_BUILD) $(if $(T),--only $(T)) \
+	  $(if $(COVERAGE),--coverage)
+
+# Merges the data of the last make test COVERAGE=1 and checks the target
+coverage:
+	python3 scripts/coverage.py --build $(TEST_BUILD)
 
 # Target-tile throughput and MQ busy figures (outside CI): lossless with one
 # layer, 9/7 with sixteen budgeted layers, and 9/7 with 32x32 blocks

@@ -64,6 +64,11 @@ as known issues instead of failures. Each is given with its reason.
      - Believed equivalent (``across`` is read only under a set bit of
        ``down``, which is cleared in the same clock), but the eqy proof did
        not finish. The two waivers are taken by M01 and M31.
+   * - ``coverage_points`` (``make coverage``)
+     - 35 of the 127 cover point bins were hit by the unit suite and two
+       ``top_small`` tests, the only top-level tests run with coverage. The
+       ``top`` folder has not been run with coverage, and no test reaches
+       Mb + s = 50, because the shift is capped at 31.
 
 2. Features Not Built
 =====================
@@ -82,8 +87,6 @@ yet.
 * The packet stage at one block a clock. The header coder takes one
   contribution a clock, but ``hd_t2`` still steps one block at a time with
   a port B read for each, and it does not take fill choices.
-* The coverage target (90% of lines and branches, the test plan's cover
-  points).
 * ``make pnr`` on a whole unit, and the gate-level run from unknown values.
 
 3. Targets Not Met or Not Measured

@@ -81,6 +81,9 @@ classes live in the package ``hd_tb_pkg``.
    * - ``hd_tb_scoreboard``
      - Status and byte comparison, layer budgets, the 0xFF rule of packet
        data, and the decoding of every image
+   * - ``hd_tb_cover``
+     - Covergroups of the test plan's cover points, sampled once for every
+       status entry from the job, the model's tile and the status
    * - ``hd_tb_env``
      - Reset, set-up, watchdog, job submission, status collection and the
        lossless-size measurement

@@ -411,44 +411,69 @@ the ffmpeg fault of section 6.3, and ``+unaligned`` lifts that rule.
 4. Cover Points
 ===============
 
-The cover points below are to be sampled by the top-level scoreboard from
-each job's descriptor and model results. They are not collected yet. The
-constrained-random test reaches most bins by its weights, and the corner
-tests assert their own bins (empty and one-sample-wide bands, carry into a
-stuffed 0xFF, blocks without a one bit beside blocks that code every plane,
-an impossible budget).
+Each cover point below is a covergroup of ``hd_tb_cover`` in the top-level
+testbench. The scoreboard samples them once for every status entry, from
+the job's descriptor, the model's tile and the status itself, so a job
+counts only when the encoder has answered it. The component points are
+sampled for each component of the job. The constrained-random test reaches
+most bins by its weights, and the corner tests aim at the rest (empty and
+one-sample-wide bands, carry into a stuffed 0xFF, blocks without a one bit
+beside blocks that code every plane, an impossible budget). Section 7.3
+gives the bins that were hit.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
+     - Covergroup
      - Bins
    * - Components and MCT
+     - ``components_mct``
      - 1, 2, 3, 4 components crossed with MCT on and off
    * - Precision
+     - ``precision``
      - 1, 2 to 8, 9 to 15, 16, crossed with signedness
    * - Levels
+     - ``levels``
      - 0 to 5
    * - Code-block size
+     - ``block_size``
      - Each xcb and ycb from 2 to 6
    * - Style flags
+     - ``style_flags``
      - Each of the six flags, none, all
    * - Progression
+     - ``progression``
      - Five orders, crossed with tile-part split
    * - Tile origin
-     - Aligned, odd, unaligned to the smallest precinct step
+     - ``tile_origin``
+     - Both coordinates on a multiple of the smallest precinct step on the
+       reference grid (aligned), either coordinate odd, or neither
+       (unaligned)
    * - Band shape
-     - Empty, one sample wide, one sample high, full
+     - ``band_shape``
+     - Empty, one sample wide, one sample high, full (at least one code
+       block of the band's full size)
    * - Block content
-     - No one bit, every plane coded, run mode with a one in each row
+     - ``block_content``
+     - No one bit, a one in the top plane Mb + s - 1 (every plane coded),
+       a cleanup run broken by a one in each of the four rows
    * - MQ termination
-     - Carry into a stuffed 0xFF, final 0xFF dropped
+     - ``mq_termination``
+     - Carry into a stuffed 0xFF, final 0xFF dropped from an MQ or raw
+       segment
    * - Layers
+     - ``layers``
      - 1, 2 to 15, 16, with and without budgets, impossible budget
    * - Result
+     - ``result``
      - Every result code and every refusal reason
    * - ROI
-     - Shift zero, largest Mb, Mb + s = 50
+     - ``roi``
+     - Shift zero, shift equal to the component's largest Mb, Mb + s = 50
+
+The MQ termination and run bins come from counters in the model's MQ coder
+and bit-plane coder, read before and after each job.
 
 5. Design Review Coverage
 =========================
@@ -759,10 +784,258 @@ identical logs, among them ``lane_tb_raw_ff_s62``,
 ``lane_tb_ff_raw_open_s65`` and ``lane_tb_ff_raw_pterm_s67``, which the lane
 testbench document still lists as failing.
 
-7. Not Run
+7. Coverage
+===========
+
+7.1 Measurement
+---------------
+
+Coverage is collected on the test builds themselves, so it adds no build to
+CI. ``make test COVERAGE=1`` builds every testbench with Verilator's line
+coverage (``--coverage-line``) and user coverage (``--coverage-user``, which
+holds covergroups and cover properties). Each test writes its own data file
+into the ``coverage`` folder of its build, beside a list of the tests run
+and their results. ``make coverage`` merges the data files of the passing
+tests with ``verilator_coverage`` and reports the figures below, by unit and
+in total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted
+   * - Lines
+     - Every source line in a block that Verilator instruments, taken from
+       the lcov export of the merged data. A line is hit when any test
+       reached it in any instance.
+   * - Branches
+     - Both arms of every ``if`` and every conditional operator, one per
+       source position, taken from the merged data. An arm is hit when any
+       instance took it. Case items are counted as lines.
+   * - Cover points
+     - The bins of each covergroup of section 4, from
+       ``verilator_coverage --report hier``
+
+A unit is the name after ``hd_`` in a file name, so ``hd_bpc_emit.sv``
+belongs to ``bpc``. The files of ``rtl/axi``, ``rtl/lib``, ``rtl/if``,
+``rtl/pkg`` and ``rtl/top`` are reported by folder.
+
+The target is 90% of lines and 90% of branches in total, and every cover
+point bin. ``make coverage`` prints the figures and exits nonzero when any
+of the following holds:
+
+* A passing test has no data file, a data file is not a complete
+  Verilator coverage file, or the test run of a folder did not finish.
+* A design file of ``rtl/hd_top.f`` that holds an ``always`` block has no
+  data, because no test built it.
+* The line or branch total is under 90% and ``coverage_total`` is not
+  listed in ``dv/known_failures.list``.
+* A cover point bin is missed and ``coverage_points`` is not listed there,
+  or there is no cover point data at all.
+
+A failing test is not counted, and the report names it. The testbenches
+end a failing test in ``$fatal``, which aborts before the data file is
+written. Toggle coverage is not collected, because of its cost. On the
+``dwt`` folder it made the tests about six times slower than line coverage
+alone (451 s against 77 s for 18 tests) and wrote 80 MB of data.
+
+7.2 Exclusions
+--------------
+
+The files below are left out of the instrumented builds by
+``dv/coverage.vlt``. The report also drops any file outside ``rtl/`` or
+inside ``rtl/chk``. No line of the design itself is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Reason
+   * - ``dv/`` (testbenches, reference model, unit models)
+     - Not design. Their coverage says nothing about the RTL.
+   * - ``rtl/chk/`` (bound checkers and binds)
+     - Assertions, not logic that is taped out. A failing assertion fails
+       its test.
+   * - The simulator's standard package
+     - Not project code
+
+7.3 Results
+-----------
+
+The unit-level suite (every folder of ``dv/unit`` but ``smoke``) and the two
+passing tests of ``top_small`` were run once with coverage on two cores,
+and the data were merged, as follows.
+
+.. code-block:: sh
+
+   make test T=axi_arb,bpc,cbsched,cs,ctrl,dwt,ingest,lane,lane_tb,model_ffmpeg,mq,quant,rdhull,t2 COVERAGE=1 JOBS=2
+   make test T=small_r4_odd_offsets,small_multi_tile COVERAGE=1 JOBS=2
+   make coverage
+
+The folders ``bpc``, ``cs``, ``lane``, ``mq`` and ``rdhull`` were run again
+after their testbenches took expected values from the reference model
+(section 6.5), and the figures did not change. The ``lane_tb`` and ``t2``
+data come from the model as it was before it counted only SOT and SOD of
+the first tile-part inside a layer budget. All 215 tests that passed wrote
+their data. The 14 known failures of the
+unit suite were not counted. The ``top`` and ``top_mid`` folders and
+``smoke`` were not run with coverage. The figures are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``axi``
+     - 160 of 160 (100.0%)
+     - 62 of 62 (100.0%)
+   * - ``bpc``
+     - 740 of 742 (99.7%)
+     - 190 of 192 (99.0%)
+   * - ``cbsched``
+     - 414 of 416 (99.5%)
+     - 146 of 146 (100.0%)
+   * - ``cs``
+     - 255 of 259 (98.5%)
+     - 109 of 114 (95.6%)
+   * - ``ctrl``
+     - 845 of 869 (97.2%)
+     - 328 of 346 (94.8%)
+   * - ``dwt``
+     - 677 of 678 (99.9%)
+     - 223 of 224 (99.6%)
+   * - ``ingest``
+     - 337 of 344 (98.0%)
+     - 117 of 120 (97.5%)
+   * - ``lane``
+     - 111 of 111 (100.0%)
+     - 44 of 44 (100.0%)
+   * - ``lib``
+     - 44 of 45 (97.8%)
+     - 25 of 26 (96.2%)
+   * - ``mq``
+     - 492 of 497 (99.0%)
+     - 175 of 178 (98.3%)
+   * - ``quant``
+     - 424 of 429 (98.8%)
+     - 143 of 148 (96.6%)
+   * - ``rate``
+     - 132 of 133 (99.2%)
+     - 49 of 50 (98.0%)
+   * - ``rdhull``
+     - 218 of 218 (100.0%)
+     - 84 of 84 (100.0%)
+   * - ``t2``
+     - 1,150 of 1,160 (99.1%)
+     - 363 of 372 (97.6%)
+   * - Total
+     - 5,999 of 6,061 (99.0%)
+     - 2,058 of 2,106 (97.7%)
+
+The line and branch totals meet the target. Note that Verilator counts
+only lines inside procedural blocks, so declarations, continuous
+assignments and instances are not in these figures.
+
+The cover points came from the two ``top_small`` tests alone, and that
+build cannot reach levels above one or blocks above 16 x 16.
+35 of the 127 bins were hit, so the cover point target is missed and
+``coverage_points`` is listed as a known issue. The hits are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+     - Bins missed
+   * - ``components_mct``
+     - 5 of 14
+     - 2 and 3 components, MCT on, and their crosses
+   * - ``precision``
+     - 5 of 14
+     - 1, 9 to 15 and 16 bits, and their crosses
+   * - ``levels``
+     - 2 of 6
+     - 2 to 5
+   * - ``block_size``
+     - 6 of 10
+     - xcb and ycb of 5 and 6
+   * - ``style_flags``
+     - 1 of 8
+     - Every flag, and all flags together
+   * - ``progression``
+     - 3 of 17
+     - Every order but LRCP, and tile-part split
+   * - ``tile_origin``
+     - 2 of 3
+     - Aligned
+   * - ``band_shape``
+     - 1 of 4
+     - Empty, one sample wide, one sample high
+   * - ``block_content``
+     - 5 of 6
+     - Every plane coded
+   * - ``mq_termination``
+     - 1 of 2
+     - Carry into a stuffed 0xFF
+   * - ``layers``
+     - 3 of 12
+     - 2 to 15 and 16 layers, budgets, impossible budget
+   * - ``result``
+     - 1 of 28
+     - Every result code but success, every refusal reason
+   * - ``roi``
+     - 0 of 3
+     - All
+
+7.4 Cost
+--------
+
+The cost of the instrumentation was measured by building and running the
+same tests with and without ``COVERAGE=1`` on two cores. Test times are
+summed over the tests of the folder. The machine was shared with other
+jobs at a load of about 20 on eight cores, so the times vary by up to a
+third between runs (two coverage builds of ``dwt`` took 98 s and 67 s).
+The times are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Tests
+     - Build without
+     - Build with
+     - Tests without
+     - Tests with
+   * - ``mq``
+     - 20
+     - 51 s
+     - 53 s
+     - 36 s
+     - 39 s
+   * - ``dwt``
+     - 18
+     - 54 s
+     - 67 s
+     - 54 s
+     - 77 s
+   * - ``top_small``
+     - 2
+     - 243 s
+     - 318 s
+     - 24 s
+     - 32 s
+
+Coverage added 4% to 31% to the build times and 7% to 43% to the test
+times, and about a third to both on the top-level build. The whole
+unit-level suite took 40 minutes of wall time with coverage on two cores,
+26 minutes of it in builds. Merging the 215 data files and reporting takes
+about 4 s.
+
+8. Not Run
 ==========
 
-The T2 comparisons against the model have not been run from this test list,
-and the cover points are not collected. The bypass and area-stop
-runs of section 6.2 are not in the lane test list. The top-level results are
-those of section 6.4, with the limits stated there.
+The T2 comparisons against the model have not been run from this test
+list, and the ``top`` folder has not been run with coverage. The bypass and
+area-stop runs of section 6.2 are not in the lane test list. The top-level
+results are those of section 6.4, with the limits stated there.

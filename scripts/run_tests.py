@@ -21,6 +21,7 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--error-limit", "20",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 
 def test_dirs(list_name):
@@ -52,14 +53,18 @@ def read_known():
     return known
 
 
-def build(tdir, jobs):
+def build(tdir, jobs, coverage):
     name = tdir.name
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     extra = []
+    shutil.rmtree(out / "coverage", ignore_errors=True)
+    if coverage:
+        extra = COVERAGE_FLAGS
+        (out / "coverage").mkdir()
     flags_file = tdir / "verilator.flags"
     if flags_file.exists():
-        extra = flags_file.read_text().split()
+        extra = extra + flags_file.read_text().split()
     cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-j", str(jobs),
            "-f", str(tdir / "files.f"), "--top-module", "tb_" + name,
            "--Mdir", str(out / "obj"), "-o", "sim"]
@@ -69,6 +74,7 @@ def build(tdir, jobs):
         cmd += ["-MAKEFLAGS", "OBJCACHE=ccache"]
         os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     log = out / "build.log"
+    start = time.time()
     with open(log, "w") as fh:
         rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
     # The C++ compiler has crashed here under memory pressure from parallel
@@ -79,13 +85,19 @@ def build(tdir, jobs):
         cmd[cmd.index("-j") + 1] = "1"
         with open(log, "a") as fh:
             rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
-    return rc == 0, log
+    return rc == 0, log, time.time() - start
 
 
-def run(tdir, name, args, timeout):
+def coverage_file(tdir, name):
+    return BUILD / tdir.name / "coverage" / (name + ".dat")
+
+
+def run(tdir, name, args, timeout, coverage):
     out = BUILD / tdir.name
     log = out / (name + ".log")
     cmd = [str(out / "obj" / "sim"), "+verilator+rand+reset+2", *args]
+    if coverage:
+        cmd.append("+verilator+coverage+file+" + str(coverage_file(tdir, name)))
     start = time.time()
     try:
         with open(log, "w") as fh:
@@ -109,6 +121,8 @@ def main():
     ap.add_argument("--timeout", type=int, default=900)
     ap.add_argument("--list", default="tests.list", help="test list file name in each test folder")
     ap.add_argument("--build", default="", help="build folder (default build/test)")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with line and user coverage, one data file per test")
     opts = ap.parse_args()
     if opts.build:
         global BUILD
@@ -136,17 +150,19 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 2)) as pool:
         # The top-level build dominates, so it gets half the cores
         wide = max(2, opts.jobs // 2)
-        futs = {pool.submit(build, d, wide if d.name == "top" else 2): d for d in dirs}
+        futs = {pool.submit(build, d, wide if d.name == "top" else 2, opts.coverage): d
+                for d in dirs}
         for fut in concurrent.futures.as_completed(futs):
             tdir = futs[fut]
-            ok, log = fut.result()
-            print("build %-24s %s" % (tdir.name, "ok" if ok else "FAILED (%s)" % log.relative_to(ROOT)),
+            ok, log, secs = fut.result()
+            print("build %-24s %s %6.1fs" % (tdir.name, "ok" if ok else "FAILED (%s)" % log, secs),
                   flush=True)
             for folder, name, args in plan:
                 if folder != tdir:
                     continue
                 if ok:
-                    test_futs[test_pool.submit(run, folder, name, args, opts.timeout)] = name
+                    test_futs[test_pool.submit(run, folder, name, args, opts.timeout,
+                                               opts.coverage)] = name
                 else:
                     (known_failed if name in known else failed).append((name, "build failed"))
 
@@ -165,6 +181,15 @@ def main():
             failed.append((name, why))
             print("FAIL %-36s %s" % (name, why), flush=True)
     test_pool.shutdown()
+
+    # Every test run goes in its folder's list, so that a missing data file
+    # of a passing test is found by the coverage report
+    if opts.coverage:
+        result = {name: "passed" for name in passed}
+        for tdir in dirs:
+            lines = ["%s %s" % (name, result.get(name, "failed"))
+                     for d, name, _ in plan if d == tdir]
+            (BUILD / tdir.name / "coverage" / "tests.txt").write_text("\n".join(lines) + "\n")
 
     for name, why in failed:
         print("failed: %s: %s" % (name, why))

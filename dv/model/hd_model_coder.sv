@@ -39,6 +39,9 @@ class hd_model_coder;
   int            raw_ff_ends;
   int            carry_ff_flushes;
 
+  // Cleanup runs broken by a one, by row, counted for the cover points
+  static int     run_breaks[4];
+
   function new();
     mq = new();
     build_zc();
@@ -246,6 +249,7 @@ class hd_model_coder;
         end
         emit(CX_RL, first < y0 + 4);
         if (first < y0 + 4) begin
+          run_breaks[first-y0]++;
           emit(CX_UNI, ((first - y0) >> 1) & 1);
           emit(CX_UNI, (first - y0) & 1);
           pos = (first + 1) * stride + x + 1;

@@ -24,6 +24,7 @@ class hd_model_mq;
   // Terminations in which a carry turned byte B into a stuffed 0xFF, counted
   // for the testbench's corner search
   static int    carry_stuffed_flushes;
+  static int    final_ff_drops;
   bit           flushing;
 
   // Most shifts of one renormalization since the count was cleared
@@ -148,7 +149,10 @@ class hd_model_mq;
     byte_out();
     flushing = 0;
     length = seg.size() - 1;
-    if (seg[length] == 8'hFF) length--;
+    if (seg[length] == 8'hFF) begin
+      length--;
+      final_ff_drops++;
+    end
     for (int i = 1; i <= length; i++) out.push_back(seg[i]);
   endfunction
 
@@ -223,7 +227,10 @@ class hd_model_mq;
       raw_seg.push_back(8'(raw_value));
     end
     length = raw_seg.size();
-    if (length > 0 && raw_seg[length-1] == 8'hFF) length--;
+    if (length > 0 && raw_seg[length-1] == 8'hFF) begin
+      length--;
+      final_ff_drops++;
+    end
     for (int i = 0; i < length; i++) out.push_back(raw_seg[i]);
   endfunction
 

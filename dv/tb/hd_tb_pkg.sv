@@ -12,6 +12,7 @@ package hd_tb_pkg;
   `include "hd_tb_dram.svh"
   `include "hd_tb_axi_monitor.svh"
   `include "hd_tb_apb_driver.svh"
+  `include "hd_tb_cover.svh"
   `include "hd_tb_ref.svh"
   `include "hd_tb_scoreboard.svh"
   `include "hd_tb_gen.svh"

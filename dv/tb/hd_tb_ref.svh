@@ -15,6 +15,7 @@ class hd_tb_expect;
   // exact bytes through each layer, and whether the last layer sends every pass
   longint              layer_bytes[$];
   bit                  all_passes;
+  hd_tb_job_facts      facts;
 
   // What the model placed at an offset of its codestream
   function string where(int unsigned offset);
@@ -66,15 +67,57 @@ class hd_tb_ref;
     end
   endfunction
 
+  // Tile facts for the cover points, from the model run just made
+  function hd_tb_job_facts job_facts(hd_tb_job job, int carries_before, int drops_before,
+                                     int breaks_before[4]);
+    hd_tb_job_facts found = new();
+    if (model.result != hd_pkg::RES_OK || model.tile == null) return found;
+    found.tile_coded       = 1;
+    found.carry_stuffed    = hd_model_pkg::hd_model_mq::carry_stuffed_flushes > carries_before;
+    found.final_ff_dropped = hd_model_pkg::hd_model_mq::final_ff_drops > drops_before;
+    foreach (found.run_break[row])
+    found.run_break[row] = hd_model_pkg::hd_model_coder::run_breaks[row] > breaks_before[row];
+
+    // bands
+    for (int c = 0; c < job.ncomp && c < 4; c++)
+    foreach (model.tile.bands[c][k]) begin
+      hd_model_pkg::hd_model_band band = model.tile.bands[c][k];
+      int width = band.width();
+      int height = band.height();
+      if (width == 0 || height == 0) found.band_empty = 1;
+      else if (width == 1) found.band_one_wide = 1;
+      else if (height == 1) found.band_one_high = 1;
+      else if (width >= (1 << band.xcb) && height >= (1 << band.ycb)) found.band_full = 1;
+      if (band.mb > found.largest_mb[c]) found.largest_mb[c] = band.mb;
+    end
+
+    // blocks
+    foreach (model.tile.blocks[k]) begin
+      hd_model_pkg::hd_model_block block = model.tile.blocks[k];
+      if (block.planes > 0 && block.zero_planes == block.planes) found.block_no_one_bit = 1;
+      if (block.planes > 0 && block.zero_planes == 0) found.block_every_plane = 1;
+      if (block.comp < 4 && block.planes > found.largest_planes[block.comp])
+        found.largest_planes[block.comp] = block.planes;
+    end
+    return found;
+  endfunction
+
   // Jobs are predicted in submission order, so an image's later tiles see
   // the main header fixed by its first tile.
   function hd_tb_expect predict(hd_tb_job job, const ref int words[DESC_WORDS], hd_tb_mem mem);
     hd_tb_expect expected = new();
-    logic [31:0] desc[128];
+    logic [31:0] desc          [128];
+    int          carries_before;
+    int          drops_before;
+    int          breaks_before [  4];
     foreach (desc[i]) desc[i] = words[i];
     copy_sources(job, mem);
+    carries_before = hd_model_pkg::hd_model_mq::carry_stuffed_flushes;
+    drops_before   = hd_model_pkg::hd_model_mq::final_ff_drops;
+    breaks_before  = hd_model_pkg::hd_model_coder::run_breaks;
     model.keep_symbols = count_pairs;
     model.run_job(desc);
+    expected.facts = job_facts(job, carries_before, drops_before, breaks_before);
     if (count_pairs && model.tile != null)
       foreach (model.tile.blocks[k])
       foreach (model.tile.blocks[k].syms[i])

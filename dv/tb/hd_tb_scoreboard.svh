@@ -49,9 +49,11 @@ class hd_tb_scoreboard;
   int         unconfirmed;
   int         lossy_checked;
   int         lossy_unjudged;
+  hd_tb_cover plan_cover;
 
   function new(hd_tb_mem mem);
     this.mem = mem;
+    plan_cover = new();
   endfunction
 
   function hd_tb_entry add(hd_tb_job job, hd_tb_expect expected, int submit_index);
@@ -156,6 +158,7 @@ class hd_tb_scoreboard;
     string       tag = $sformatf("%s (tile %0d)", job.name, status.tile);
 
     checked++;
+    plan_cover.sample(job, entry.expected.facts, status);
     // a directed result overrides the model, and its flags are checked only when given
     if (job.expect_result >= 0) begin
       expect_result = job.expect_result;

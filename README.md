@@ -65,14 +65,16 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 ## Running
 
 The test command is `make ci`, which runs lint, elaboration, the proofs, the
-mutants and the tests. `.ci/run` installs the packages it needs (ffmpeg,
-OpenJPEG's tools and NumPy) and calls it.
+mutants, the tests on coverage builds and the coverage check. `.ci/run`
+installs the packages it needs (ffmpeg, OpenJPEG's tools and NumPy) and
+calls it.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, the small build (4 coders, 16x16 blocks, one level) and a middle build (8 coders, 32x32 blocks, three levels) |
 | `make elab` | Yosys with read_slang elaborates the three builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | builds and runs every self-checking test of `dv/unit/*/tests.list` and `dv/top/tests.list`; `make test T=dwt` runs one folder or test |
+| `make test` | builds and runs every self-checking test of `dv/unit/*/tests.list` and `dv/top/tests.list`; `make test T=dwt` runs one folder or test; `COVERAGE=1` builds with line and user coverage |
+| `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, prints line and branch coverage of the RTL by unit and the cover points, and fails under 90% or on a missed cover point bin unless `dv/known_failures.list` names it |
 | `make formal` | SymbiYosys proofs of `dv/formal/*.sby` |
 | `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test |
 | `make perf` | the target-tile figures: lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks (outside CI) |
@@ -102,6 +104,8 @@ the 32 x 32 block case are in `make perf` and have not been run.
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
+| Line and branch coverage of the RTL, unit suite and two `top_small` tests (target 90%) | 99.0% of lines, 97.7% of branches | `make coverage` |
+| Test plan cover points, same runs | 35 of 127 bins, missed | `make coverage` |
 | Mutants | 27 of 30 killed, 2 waived, 1 survivor listed as a known issue | `make mutants` |
 | Worst setup slack at 64 MHz, slow corner, before placement | met in 10 of 13 units; `hd_rate`, `hd_t2` and `hd_lane` fail (`hd_lane` by 0.44 ns after the bit-plane coder changes) | `make synth` |
 
