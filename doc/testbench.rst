@@ -123,7 +123,9 @@ mishandles size constraints. Values that need arrays of their own (precinct
 exponents, step mantissas, ROI rectangles, budgets and the coding values of
 later tiles) come from an ``hd_tb_rand`` generator seeded in
 ``post_randomize`` from the rand field ``salt``. The object is seeded with
-``srandom(seed)``, so a test line gives the same images on every run.
+``srandom(seed)``. Verilator picks the range of a ``dist`` from its global
+generator, not from the object's, so the test also seeds that generator
+with ``$urandom(seed)``. A test line gives the same images on every run.
 
 The weights of the constraint blocks are listed below.
 
@@ -234,6 +236,16 @@ and the comparison undoes both. Its two-channel 16-bit format is aligned to
 the deepest component instead. OpenJPEG writes one PGX file per component
 with big-endian samples, and signed samples masked to their precision.
 
+Both decoders keep their samples in 32-bit words and refuse deep blocks,
+although the encoder specification allows Mb + s up to 50. ffmpeg 7.1
+refuses a block with more than 30 coded bit-planes and an ROI shift above
+30, and OpenJPEG 2.5 a block with more than 30 (its ``bpno_plus_one`` must
+stay below 31). The scoreboard takes the largest count of coded planes of
+any block from the model. An image beyond OpenJPEG's limit is judged on
+ffmpeg alone, and an image beyond both limits, or beyond OpenJPEG's with an
+ROI shift, is checked against the model only. Either case prints a
+``WAIVED`` line with the plane count and is counted in the run's summary.
+
 A reversible image fails when ffmpeg does not match, with one exception.
 Where OpenJPEG matches exactly and the image belongs to one of the three
 ffmpeg 7.1 fault classes of the verification plan (an ROI shift, CPRL, or
@@ -258,8 +270,10 @@ moves the PSNR by more than 0.2 dB. Such components are printed with their
 difference and marked as not judged. An image
 whose layers leave passes out is not judged, because the double model codes
 every pass, and this is printed. ROI images are judged on OpenJPEG, because
-ffmpeg 7.1 misdecodes ROI blocks. Every judged component prints a
-``RECON97`` line with both PSNR values and their difference.
+ffmpeg 7.1 misdecodes ROI blocks. Every 9/7 component prints a
+``RECON97`` line with both PSNR values and their difference, and the run's
+summary prints the largest difference of a judged component, its margin to
+the 0.2 dB limit, and the largest difference of a component not judged.
 
 The protocol checks are listed below. Each one fails the test at once.
 
@@ -290,8 +304,9 @@ The protocol checks are listed below. Each one fails the test at once.
    * - Open bursts
      - No burst outstanding at the end of a test
    * - Watchdog
-     - The test ends within ``max_cycles``, and a status entry arrives at
-       least every 100,000 clocks while jobs are pending
+     - The test ends within ``max_cycles``, and while jobs are pending the
+       next status entry arrives within the largest cycle limit of the
+       pending jobs (section 3.5)
    * - CPU-time limit
      - The run ends after ``cpu_limit`` seconds of CPU time, which also
        catches a design whose simulated time has stopped
@@ -367,7 +382,43 @@ transaction and keeps the memory contents. The knobs are listed below.
      - The R beat of one port and the B response of the other carry an
        error in this clock
 
-3.5 Plusargs
+3.5 Job Cycle Limit
+-------------------
+
+Each job gets a cycle limit when it is submitted, from the model's view of
+the tile and the rates of the architecture. The stage estimates are listed
+below, where S is the tile's sample count, K its block count, P its pass
+count, N its packet count, L its layer count, C the coder count and R the
+DRAM read latency with its jitter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Estimate in clocks
+   * - Front
+     - 1.1 S, plus 64 for each row of each component, plus 4 R
+   * - Coding
+     - Lane work over C, plus the largest block's work, plus 2 R for each
+       block over C and 2 R. A block's work is one clock for each sample in
+       each coded plane and for its sign, four for each plane, one for each
+       four samples and eight for each zero bit-plane.
+   * - Rate
+     - 21 sweeps for each budgeted layer and one for each other layer, each
+       sweep K + P / 4 + 8 N / L + 2 R
+   * - Packet
+     - K L + one clock for each eight output bytes + 16 N + 4 R, plus the
+       held write responses of the codestream writer when ``+output_hold``
+       is given
+
+The sum is multiplied by the memory model's slowdown (the inverse of the
+lowest READY rate and of the response gap rates, and the period over the
+open part of a write stall) and by eight. A limit is never below 100,000
+clocks. The watchdog message names the pending job with the largest limit
+and its four estimates. While the DRAM model is frozen, no limit runs.
+
+3.6 Plusargs
 ------------
 
 The plusargs of the simulation binary are listed below.
@@ -392,6 +443,11 @@ The plusargs of the simulation binary are listed below.
      - Chance in percent of an idle clock before an APB transfer
    * - ``+images=N``
      - Images of the ``constrained`` test (default 4)
+   * - ``+dist_seed=N``
+     - Seed of the simulator's global generator, from which ``randomize()``
+       picks ``dist`` ranges (default the test seed); a negative value
+       leaves the generator unseeded, so every seed gets the same ranges
+       in one build, as before this plusarg existed
    * - ``+tile_max=N``, ``+samples_max=N``
      - Largest image side and sample count of the ``constrained`` test
        (defaults 48 and 6,144); ``+tile_max`` also sets the largest tile
@@ -410,7 +466,12 @@ The plusargs of the simulation binary are listed below.
    * - ``+perf_noise=X``
      - Noise of the performance images (default 256)
    * - ``+max_cycles=N``
-     - Watchdog limit (default 300,000 clocks)
+     - Test limit in clocks (default 300,000 plus the cycle limit of every
+       submitted job)
+   * - ``+stall_cycles=N``
+     - Smallest cycle limit of a job (default 100,000)
+   * - ``+limit_factor=N``
+     - Factor of the job cycle limit (default 8)
    * - ``+cpu_limit=N``
      - CPU-time limit in seconds (default 120, 3,600 for the performance
        tests, zero for none)
@@ -485,8 +546,10 @@ test starts from random initial state, resets the encoder and reads
      - The model's own codestreams for random images decoded without the
        encoder, to keep the reference honest
    * - ``constrained``
-     - Four constrained-random images (section 3.2), all tiles through the
-       queue at once, random DRAM timing on half the seeds
+     - Constrained-random images (section 3.2), all tiles through the
+       queue at once, random DRAM timing on half the seeds. The CI lines
+       run two images of at most 2,048 samples each, with a CPU limit of
+       300 s, and ``make regress`` runs four images of up to 6,144
    * - ``corner_subbands``
      - Tiles 1 to 5 samples wide at odd origins with five levels; the test
        fails unless its stimulus holds empty and one-sample-wide high bands
@@ -534,8 +597,8 @@ listed below.
      - Lists
    * - ``top_small``
      - 4 coders, 16x16 blocks, one level
-     - ``tests.list``: two ``constrained`` seeds, ``r4_odd_offsets`` and
-       ``multi_tile``; ``regress.list``: three more seeds and ``r1_sweep``
+     - ``tests.list``: two ``constrained`` seeds at the CI size,
+       ``r4_odd_offsets`` and ``multi_tile``; ``regress.list``: three more seeds and ``r1_sweep``
    * - ``top_mid``
      - 8 coders, 32x32 blocks, three levels
      - ``regress.list``: three ``constrained`` seeds, ``r1_sweep`` and
@@ -696,17 +759,46 @@ and 74.1% MQ busy, with 10.87 context-decision pairs a sample.
 6.2 This version
 ----------------
 
-The testbench was compiled by Verilator (``--lint-only`` on the package,
-and the full elaboration of ``tb_top`` with the default and the small
-parameters) against the RTL of the last commit without an error. The C++
-build of the simulation binary did not finish, because on the shared
-machine one of its compile units was ended by the kernel's out-of-memory
-handler. None of the tests added here (``constrained``, the five corner
-tests, ``output_hold``, ``model_decoders``, the performance tests and the
-``top_small`` and ``top_mid`` lists) has been run against the RTL, and no
-CPU time, figure or result is given for them. The existing tests now also
-decode every reversible image with OpenJPEG, and they have not been rerun
-with that check either. The ``+random_style`` mode was not rerun.
+The default build was compiled with the per-job cycle limit, the decoder
+plane limits, the seeded ``dist`` ranges and the status matching by
+refusal, and the tests below were run once each, one line at a time. The
+``top_small`` and ``top_mid`` builds, the performance tests and the rest
+of the default list were not run on this version.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``regs``
+     - Pass
+   * - ``corner_roi_planes``
+     - Pass, both images checked against the model only (47 and 48 coded
+       planes)
+   * - ``model_decoders_s1``
+     - Pass, ``decoders_3`` (33 coded planes) checked against the model
+       only
+   * - ``corner_tiny_budget``
+     - Fails, no status entry within the job limit of 253,656 clocks
+   * - ``output_hold``
+     - Fails on the lane-overlap check only; every tile matches the model
+       and both decoders
+   * - ``constrained_s1`` (CI line)
+     - Fails, a budgeted tile differs in its first packet header
+   * - ``constrained_s2`` (CI line)
+     - Fails, no status entry within the job limit of 445,168 clocks
+   * - ``constrained_s3`` (CI line, CPU limit 600 s)
+     - Fails on the CPU limit, no status for its first tile
+   * - ``random_style_s1``, ``random_style_s3``
+     - Pass
+   * - ``random_style_s2``
+     - Fails, component 1 of the first tile codes more bit-planes
+   * - ``model_style_s1``, ``model_style_s2``
+     - Pass
+
+No 9/7 component reached the accuracy judgement in these runs, so the
+0.2 dB margin on encoder output is still not measured.
 
 The parts that run without the encoder were checked as follows.
 

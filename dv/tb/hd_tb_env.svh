@@ -26,6 +26,7 @@ class hd_tb_env;
   longint              max_cycles        = 300_000;
   bit                  max_cycles_given;
   longint              stall_cycles      = 100_000;
+  int                  limit_factor      = 8;
   longint              last_progress;
   int                  submitted;
 
@@ -75,6 +76,7 @@ class hd_tb_env;
     if ($test$plusargs("clean_msbs")) gen.dirty_msbs = 0;
     if ($value$plusargs("comps_max=%d", value)) gen.comps_max = value;
     if ($value$plusargs("stall_cycles=%d", value)) stall_cycles = value;
+    if ($value$plusargs("limit_factor=%d", value)) limit_factor = value;
     if ($value$plusargs("output_hold=%d", value)) begin
       dram_cfg.slow_write_id      = 16;
       dram_cfg.slow_write_latency = value;
@@ -104,15 +106,86 @@ class hd_tb_env;
                            ));
       if (cycle > max_cycles)
         hd_tb_report::error($sformatf("watchdog: test still running after %0d cycles", cycle));
-      if (scoreboard.pending.size() > 0 && cycle - last_progress > stall_cycles)
+      if (scoreboard.pending.size() > 0 && cycle - last_progress > status_window()) begin
+        hd_tb_entry slowest = slowest_pending();
         hd_tb_report::error($sformatf(
-                            "watchdog: no status entry for %0d cycles with %0d jobs pending",
+                            "watchdog: no status entry for %0d cycles with %0d jobs pending, limit %0d from %s (%s)",
                             cycle - last_progress,
-                            scoreboard.pending.size()
+                            scoreboard.pending.size(),
+                            status_window(),
+                            slowest.job.name,
+                            slowest.limit_note
                             ));
-      if (scoreboard.pending.size() == 0) last_progress = cycle;
+      end
+
+      // a frozen memory holds every tile on purpose
+      if (scoreboard.pending.size() == 0 || dram_cfg.frozen) last_progress = cycle;
     end
   endtask
+
+  // The next status entry is due within the largest limit of the pending
+  // jobs, because each tile finishes within its own limit of the entry
+  // before it and refusals only come sooner.
+  function hd_tb_entry slowest_pending();
+    hd_tb_entry slowest = scoreboard.pending[0];
+    foreach (scoreboard.pending[i])
+    if (scoreboard.pending[i].cycle_limit > slowest.cycle_limit) slowest = scoreboard.pending[i];
+    return slowest;
+  endfunction
+
+  function longint status_window();
+    longint window = stall_cycles;
+    foreach (scoreboard.pending[i])
+    if (scoreboard.pending[i].cycle_limit > window) window = scoreboard.pending[i].cycle_limit;
+    return window;
+  endfunction
+
+  // Clocks one tile may take. Each stage is estimated from the rates of the
+  // architecture (1.1 clocks a sample in the front stage, one pair a clock
+  // a lane, a block and four passes a clock in each rate sweep, a
+  // contribution a clock in the packet stage) with a DRAM round trip per
+  // block and per sweep. The sum is scaled by the memory model's slowdown
+  // and by limit_factor, and never falls below stall_cycles.
+  function longint cycle_limit(hd_tb_job job, hd_tb_expect expected, output string note);
+    longint latency  = dram_cfg.read_latency + dram_cfg.read_jitter;
+    longint rows     = job.ty1() - job.ty0();
+    longint layers   = job.layers;
+    longint sweeps;
+    longint front;
+    longint coding;
+    longint rate;
+    longint packet;
+    longint total;
+    real    slowdown = 1.0;
+    int     ready;
+
+    // stages
+    front  = 11 * job.samples() / 10 + 64 * rows * job.ncomp + 4 * latency;
+    coding = (expected.lane_work + expected.blocks * 2 * latency) / limits.coders
+           + expected.lane_work_max + 2 * latency;
+    sweeps = 21 * expected.budget_layers + layers;
+    rate   = sweeps * (expected.blocks + expected.passes / 4 + 8 * expected.packets / layers
+           + 2 * latency);
+    packet = expected.blocks * layers + expected.bytes.size() / 8 + 16 * expected.packets
+           + 4 * latency;
+
+    // memory model
+    ready = dram_cfg.ar_ready_pct;
+    if (dram_cfg.aw_ready_pct < ready) ready = dram_cfg.aw_ready_pct;
+    if (dram_cfg.w_ready_pct < ready) ready = dram_cfg.w_ready_pct;
+    if (ready < 100) slowdown *= 100.0 / real'(ready > 0 ? ready : 1);
+    if (dram_cfg.r_gap_pct > 0) slowdown *= 100.0 / real'(100 - dram_cfg.r_gap_pct);
+    if (dram_cfg.b_gap_pct > 0) slowdown *= 100.0 / real'(100 - dram_cfg.b_gap_pct);
+    if (dram_cfg.stall_port != "" && dram_cfg.stall_period > dram_cfg.stall_length)
+      slowdown *= real'(dram_cfg.stall_period) / real'(dram_cfg.stall_period - dram_cfg.stall_length);
+    if (dram_cfg.slow_write_id >= 0)
+      packet += (expected.bytes.size() / 1024 + 2) * dram_cfg.slow_write_latency;
+
+    total = longint'(real'(limit_factor) * slowdown * real'(front + coding + rate + packet));
+    note = $sformatf("front %0d, coding %0d, rate %0d, packet %0d, memory x%0.2f, factor %0d",
+                     front, coding, rate, packet, slowdown, limit_factor);
+    return (total > stall_cycles) ? total : stall_cycles;
+  endfunction
 
   // PREADY and IRQ low in reset, once a reset edge has passed
   task apb_check();
@@ -186,10 +259,14 @@ class hd_tb_env;
     int fields[FIELDS];
     int words[DESC_WORDS];
     hd_tb_expect expected;
+    hd_tb_entry  entry;
     job.to_fields(fields);
     hd_tb_desc_pack(fields, words);
     expected = model.predict(job, words, mem);
-    return scoreboard.add(job, expected, submitted++);
+    entry = scoreboard.add(job, expected, submitted++);
+    entry.cycle_limit = cycle_limit(job, expected, entry.limit_note);
+    if (!max_cycles_given) max_cycles += entry.cycle_limit;
+    return entry;
   endfunction
 
   // Waits for queue room, then submits; a full queue must answer PSLVERR.
@@ -211,6 +288,8 @@ class hd_tb_env;
     regs.read_status(status);
     if (status.valid) begin
       regs.write(REG_STAT_POP, 1);
+      hd_tb_report::info($sformatf("status of tile %0d after %0d clocks, window %0d", status.tile,
+                                   cycle - last_progress, status_window()));
       last_progress = cycle;
     end
   endtask

@@ -308,7 +308,9 @@ def main():
     ap.add_argument("--stream", required=True)
     ap.add_argument("--decoder", choices=("ffmpeg", "opj"), default="ffmpeg")
     ap.add_argument("--name", default="image")
+    ap.add_argument("--result", default="")
     opts = ap.parse_args()
+    results = []
 
     image, comps, tiles = read_params(opts.params)
     count = image["ncomp"] * image["height"] * image["width"]
@@ -343,16 +345,27 @@ def main():
         else:
             margin = abs(decoded_db - model_db)
         verdict = "ok"
+        judged = 0
         if source[c].size < JUDGE_SAMPLES:
             verdict = "not judged, %d samples" % source[c].size
         elif model_mse < JUDGE_MSE:
             verdict = "not judged, model error %.3f LSB^2" % model_mse
-        elif margin > LIMIT_DB:
-            verdict = "FAIL"
-            failed = True
+        else:
+            judged = 1
+            if margin > LIMIT_DB:
+                verdict = "FAIL"
+                failed = True
         print("RECON97 %s comp %d %s: %d-bit, %d samples, %s %.3f dB, model %.3f dB, "
               "difference %.3f dB, %s" % (opts.name, c, opts.decoder, comp.precision, source[c].size,
                                           opts.decoder, decoded_db, model_db, margin, verdict))
+        results.append("%d %d %.4f %.3f %.3f\n" % (c, judged, min(margin, 999.0),
+                                                   min(decoded_db, 999.0), min(model_db, 999.0)))
+
+    # one line a 9/7 component for the scoreboard: component, judged,
+    # difference, decoder and model PSNR
+    if opts.result:
+        with open(opts.result, "w") as fh:
+            fh.writelines(results)
     return 1 if failed else 0
 
 

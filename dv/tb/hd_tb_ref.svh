@@ -17,6 +17,17 @@ class hd_tb_expect;
   bit                  all_passes;
   hd_tb_job_facts      facts;
 
+  // tile size for the status watchdog
+  int                  blocks;
+  longint              passes;
+  int                  packets;
+  longint              lane_work;
+  longint              lane_work_max;
+  int                  budget_layers;
+
+  // most bit-planes coded in one block, for the decoders' own limits
+  int                  coded_planes;
+
   // What the model placed at an offset of its codestream
   function string where(int unsigned offset);
     foreach (spans[i])
@@ -102,6 +113,27 @@ class hd_tb_ref;
     return found;
   endfunction
 
+  // Lane work of a block counts one pair a clock for every sample in each
+  // coded plane and its sign, the segmentation symbols and a four-sample
+  // column a clock for the fetch.
+  function void size_tile(hd_tb_expect expected, hd_tb_job job);
+    hd_model_pkg::hd_model_tile tile = model.tile;
+    expected.blocks  = tile.blocks.size();
+    expected.packets = tile.packets.size();
+    foreach (tile.blocks[k]) begin
+      longint samples = longint'(tile.blocks[k].width) * tile.blocks[k].height;
+      longint planes = (tile.blocks[k].passes + 2) / 3;
+      longint work = samples * (planes + 1) + 4 * planes + samples / 4 + 8 * tile.blocks[k].zero_planes;
+      if (tile.blocks[k].passes > 0 &&
+          tile.blocks[k].planes - tile.blocks[k].zero_planes > expected.coded_planes)
+        expected.coded_planes = tile.blocks[k].planes - tile.blocks[k].zero_planes;
+      expected.passes    += tile.blocks[k].passes;
+      expected.lane_work += work;
+      if (work > expected.lane_work_max) expected.lane_work_max = work;
+    end
+    for (int l = 0; l < job.layers; l++) if (job.budget[l] != 0) expected.budget_layers = l + 1;
+  endfunction
+
   // Jobs are predicted in submission order, so an image's later tiles see
   // the main header fixed by its first tile.
   function hd_tb_expect predict(hd_tb_job job, const ref int words[DESC_WORDS], hd_tb_mem mem);
@@ -129,6 +161,7 @@ class hd_tb_ref;
                          real'(expected.pairs) / real'(job.samples())
                          ));
     if (model.result == hd_pkg::RES_OK && model.tile != null) begin
+      size_tile(expected, job);
       expected.all_passes = 1;
       for (int l = 0; l < job.layers; l++) expected.layer_bytes.push_back(model.tile.bytes_through(l));
       foreach (model.tile.blocks[k])

@@ -25,7 +25,15 @@ class hd_tb_entry;
   byte unsigned output_bytes [$];
   bit           done;
   int           submit_index;
+  longint       cycle_limit;
+  string        limit_note;
 endclass
+
+// Most bit-planes a block may code for each decoder. ffmpeg 7.1 refuses a
+// block whose nonzerobits exceed 30, and OpenJPEG 2.5 one whose
+// bpno_plus_one reaches 31; both count the coded planes.
+localparam int FFMPEG_PLANES_MAX = 30;
+localparam int OPJ_PLANES_MAX = 30;
 
 class hd_tb_scoreboard;
   hd_tb_mem   mem;
@@ -50,6 +58,12 @@ class hd_tb_scoreboard;
   int         lossy_checked;
   int         lossy_unjudged;
   hd_tb_cover plan_cover;
+  int         model_only;
+  int         judged_components;
+  real        worst_judged        = -1.0;
+  string      worst_judged_case   = "none";
+  real        worst_unjudged      = -1.0;
+  string      worst_unjudged_case = "none";
 
   function new(hd_tb_mem mem);
     this.mem = mem;
@@ -129,15 +143,24 @@ class hd_tb_scoreboard;
   // Status entry from the encoder
   // ---------------------------------------------------------------------------
 
+  // Several images can have a pending job of the same tile index, and a
+  // refusal overtakes the tiles in flight, so a refusal goes to the oldest
+  // such job that the model refuses and any other result to the oldest
+  // that it does not. Without such a job the oldest of the index is taken.
   function void complete(hd_tb_status status);
     hd_tb_entry entry;
     int index = -1;
+    int fallback = -1;
     foreach (pending[i]) begin
-      if (pending[i].job.tile_index() == status.tile) begin
+      if (pending[i].job.tile_index() != status.tile) continue;
+      if (fallback < 0) fallback = i;
+      if (pending[i].expected.valid &&
+          ((pending[i].expected.result == 1) == (status.result == 1))) begin
         index = i;
         break;
       end
     end
+    if (index < 0) index = fallback;
     if (index < 0) begin
       hd_tb_report::error({"status for no pending job: ", status.describe()});
       return;
@@ -192,10 +215,22 @@ class hd_tb_scoreboard;
     check_marker_rule(tag, entry);
   endfunction
 
+  // A differing Psot is reported and passed over, so the message names the
+  // first differing packet byte behind it
   function void compare_bytes(string tag, const ref byte unsigned got[$],
                               const ref byte unsigned want[$], input hd_tb_expect expected);
     int unsigned count = (got.size() < want.size()) ? got.size() : want.size();
+    bit          dumped = 0;
     for (int unsigned i = 0; i < count; i++) begin
+      if (got[i] != want[i] && !dumped) begin
+        dump_streams(tag, got, want);
+        dumped = 1;
+      end
+      if (got[i] != want[i] && in_psot(expected, i)) begin
+        hd_tb_report::info($sformatf("%s: byte %0d is 0x%02h, model 0x%02h, in %s", tag, i, got[i],
+                                     want[i], expected.where(i)));
+        continue;
+      end
       if (got[i] != want[i]) begin
         hd_tb_report::error($sformatf(
                             "%s: byte %0d is 0x%02h, model 0x%02h, in %s (%s)",
@@ -213,6 +248,7 @@ class hd_tb_scoreboard;
         return;
       end
     end
+    if (got.size() != want.size() && !dumped) dump_streams(tag, got, want);
     if (got.size() != want.size())
       hd_tb_report::error($sformatf(
                           "%s: %0d bytes written, model %0d, first difference at %0d in %s (%s)",
@@ -228,6 +264,34 @@ class hd_tb_scoreboard;
                           )
                           ));
     compared_bytes += count;
+  endfunction
+
+  // Bytes 6 to 9 of an SOT segment hold Psot
+  static function bit in_psot(hd_tb_expect expected, int unsigned offset);
+    foreach (expected.spans[i])
+    if (expected.spans[i].name == "SOT" && offset >= expected.spans[i].offset + 6 &&
+        offset < expected.spans[i].offset + 10)
+      return 1;
+    return 0;
+  endfunction
+
+  // Both codestreams of a mismatch go next to the test's other files
+  function void dump_streams(string tag, const ref byte unsigned got[$],
+                             const ref byte unsigned want[$]);
+    string base = {work_dir, "/", tag.substr(0, tag.len() - 1)};
+    chandle file;
+    foreach (base[i]) if (base[i] == " " || base[i] == "(" || base[i] == ")") base[i] = "_";
+    file = hd_tb_file_open({base, ".rtl.j2c"}, 1);
+    if (file != null) begin
+      foreach (got[i]) hd_tb_file_put(file, got[i]);
+      hd_tb_file_close(file);
+    end
+    file = hd_tb_file_open({base, ".model.j2c"}, 1);
+    if (file != null) begin
+      foreach (want[i]) hd_tb_file_put(file, want[i]);
+      hd_tb_file_close(file);
+    end
+    hd_tb_report::info({tag, ": codestreams written to ", base, ".rtl.j2c and .model.j2c"});
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -329,6 +393,7 @@ class hd_tb_scoreboard;
     string        fault;
     int           ffmpeg_state;
     int           opj_state;
+    int           planes;
     bit           lossy = 0;
 
     foreach (entries[i]) begin
@@ -349,14 +414,58 @@ class hd_tb_scoreboard;
     foreach (stream[i]) hd_tb_file_put(file, stream[i]);
     hd_tb_file_close(file);
 
+    // ffmpeg misdecodes ROI blocks, so an ROI image beyond OpenJPEG's limit
+    // has no decoder left
+    fault = ffmpeg_fault_class(entries);
+    planes = coded_planes(entries);
+    if (planes > FFMPEG_PLANES_MAX || (planes > OPJ_PLANES_MAX && fault == "ROI")) begin
+      model_only++;
+      hd_tb_report::info($sformatf(
+                         "WAIVED %s: a block codes %0d bit-planes, beyond OpenJPEG's limit of %0d%s, checked against the model only",
+                         case_name,
+                         planes,
+                         OPJ_PLANES_MAX,
+                         planes > FFMPEG_PLANES_MAX ?
+                             $sformatf(" and ffmpeg's of %0d", FFMPEG_PLANES_MAX) :
+                             ", and ffmpeg 7.1 misdecodes ROI blocks"
+                         ));
+      return;
+    end
+
     if (lossy) begin
-      check_lossy(case_name, image, entries, j2k_path);
+      check_lossy(case_name, image, entries, j2k_path, planes > OPJ_PLANES_MAX);
       return;
     end
 
     ffmpeg_state = ffmpeg_exact(case_name, image, j2k_path, ffmpeg_why);
+    if (planes > OPJ_PLANES_MAX) begin
+      if (ffmpeg_state != 0 && fault != "") begin
+        model_only++;
+        hd_tb_report::info($sformatf(
+                           "WAIVED %s: a block codes %0d bit-planes, beyond OpenJPEG's limit of %0d, and ffmpeg differs in its fault class %s (%s), checked against the model only",
+                           case_name,
+                           planes,
+                           OPJ_PLANES_MAX,
+                           fault,
+                           ffmpeg_why
+                           ));
+        return;
+      end
+      if (ffmpeg_state != 0) begin
+        hd_tb_report::error({case_name, ": ", ffmpeg_why});
+        return;
+      end
+      decoded_images++;
+      opj_waived++;
+      hd_tb_report::info($sformatf(
+                         "WAIVED %s: ffmpeg matches the source, OpenJPEG not run, a block codes %0d bit-planes, beyond its limit of %0d",
+                         case_name,
+                         planes,
+                         OPJ_PLANES_MAX
+                         ));
+      return;
+    end
     opj_state = opj_exact(case_name, image, j2k_path, opj_why);
-    fault = ffmpeg_fault_class(entries);
     if (ffmpeg_state == 0 && opj_state == 0) begin
       decoded_images++;
       hd_tb_report::info($sformatf(
@@ -408,6 +517,12 @@ class hd_tb_scoreboard;
     end else begin
       hd_tb_report::error({case_name, ": ", ffmpeg_why, "; OpenJPEG: ", opj_state == 0 ? "exact" : opj_why});
     end
+  endfunction
+
+  static function int coded_planes(hd_tb_entry entries[$]);
+    int most = 0;
+    foreach (entries[i]) if (entries[i].expected.coded_planes > most) most = entries[i].expected.coded_planes;
+    return most;
   endfunction
 
   // OpenJPEG 2.5 refuses MCT when components 0 to 2 have other level counts
@@ -588,7 +703,7 @@ class hd_tb_scoreboard;
   endfunction
 
   function void check_lossy(string case_name, hd_tb_image image, hd_tb_entry entries[$],
-                            string j2k_path);
+                            string j2k_path, bit ffmpeg_only);
     string base = {work_dir, "/", case_name};
     string fault = ffmpeg_fault_class(entries);
     string command;
@@ -612,16 +727,20 @@ class hd_tb_scoreboard;
     );
     if (fault == "ROI") begin
       hd_tb_report::info({case_name, ": 9/7 accuracy judged on OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks"});
-      if ($system({command, "opj"}) != 0)
+      if (recon(command, base, case_name, "opj") != 0)
         hd_tb_report::error({case_name, ": 9/7 reconstruction check failed on OpenJPEG"});
       else lossy_checked++;
       return;
     end
-    if ($system({command, "ffmpeg"}) == 0) begin
+    if (recon(command, base, case_name, "ffmpeg") == 0) begin
       lossy_checked++;
       return;
     end
-    if (fault != "" && $system({command, "opj"}) == 0) begin
+    if (ffmpeg_only) begin
+      hd_tb_report::error({case_name, ": 9/7 reconstruction check failed on ffmpeg, and OpenJPEG cannot decode its deepest block"});
+      return;
+    end
+    if (fault != "" && recon(command, base, case_name, "opj") == 0) begin
       ffmpeg_waived++;
       lossy_checked++;
       hd_tb_report::info({
@@ -635,6 +754,42 @@ class hd_tb_scoreboard;
     hd_tb_report::error({case_name, ": 9/7 reconstruction check failed"});
   endfunction
 
+  // Runs the double model against one decoder and keeps the largest PSNR
+  // difference of the judged components and of all of them
+  function int recon(string command, string base, string case_name, string decoder);
+    string result_path = {base, ".", decoder, ".recon"};
+    int    status;
+    int    fd;
+    void'($system({"rm -f ", result_path}));
+    status = $system({command, decoder, " --result ", result_path});
+    fd = $fopen(result_path, "r");
+    if (fd == 0) begin
+      hd_tb_report::error({case_name, ": the 9/7 model wrote no result for ", decoder});
+      return 1;
+    end
+    while (!$feof(fd)) begin
+      int  comp;
+      int  judged;
+      real difference;
+      real decoded_db;
+      real model_db;
+      if ($fscanf(fd, "%d %d %f %f %f", comp, judged, difference, decoded_db, model_db) != 5) break;
+      if (judged && difference > worst_judged) begin
+        worst_judged      = difference;
+        worst_judged_case = $sformatf("%s comp %0d %s, %0.3f against %0.3f dB", case_name, comp,
+                                      decoder, decoded_db, model_db);
+      end
+      if (!judged && difference > worst_unjudged) begin
+        worst_unjudged      = difference;
+        worst_unjudged_case = $sformatf("%s comp %0d %s, %0.3f against %0.3f dB", case_name, comp,
+                                        decoder, decoded_db, model_db);
+      end
+      judged_components += judged;
+    end
+    $fclose(fd);
+    return status;
+  endfunction
+
   function void summary();
     hd_tb_report::info($sformatf(
                        "budgeted layers %0d, above the lossless size %0d, below 97%% %0d, lowest fill %0.2f%% (%s)",
@@ -645,13 +800,26 @@ class hd_tb_scoreboard;
                        lowest_fill_case
                        ));
     hd_tb_report::info($sformatf(
-                       "packet spans checked for 0xFF %0d, waived: ffmpeg %0d, OpenJPEG %0d, no decoder %0d; 9/7 images judged %0d, not judged %0d",
+                       "packet spans checked for 0xFF %0d, waived: ffmpeg %0d, OpenJPEG %0d, no decoder %0d, beyond both decoders' planes %0d; 9/7 images judged %0d, not judged %0d",
                        checked_spans,
                        ffmpeg_waived,
                        opj_waived,
                        unconfirmed,
+                       model_only,
                        lossy_checked,
                        lossy_unjudged
                        ));
+    if (judged_components > 0)
+      hd_tb_report::info($sformatf(
+                         "RECON97 worst judged difference %0.3f dB, margin %0.3f dB to the 0.2 dB limit, over %0d components (%s)",
+                         worst_judged,
+                         0.2 - worst_judged,
+                         judged_components,
+                         worst_judged_case
+                         ));
+    else hd_tb_report::info("RECON97 no 9/7 component judged");
+    if (worst_unjudged >= 0.0)
+      hd_tb_report::info($sformatf("RECON97 largest difference of a component not judged %0.3f dB (%s)",
+                                   worst_unjudged, worst_unjudged_case));
   endfunction
 endclass

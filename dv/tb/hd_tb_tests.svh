@@ -678,6 +678,7 @@ class hd_tb_tests;
     process          proc;
     int              count = 4;
     int              value;
+    int              dist_seed;
 
     env.init();
     void'($value$plusargs("images=%d", count));
@@ -686,11 +687,16 @@ class hd_tb_tests;
     if (env.rng.chance(50)) env.dram_cfg.randomize_knobs(env.rng);
     env.apb.gap_pct = env.rng.range(0, 20);
     hd_tb_report::info({"DRAM ", env.dram_cfg.describe()});
-    // the simulator draws dist ranges from the process generator and solves
-    // from the object's, so both take the seed
+    // The simulator picks dist ranges from its global generator and solves
+    // from the object's, so both take the seed. Without the $urandom seed
+    // every +seed gave the same ranges; a negative +dist_seed leaves the
+    // generator unseeded as before.
     rj.srandom(seed);
     proc = process::self();
     proc.srandom(seed);
+    dist_seed = seed;
+    void'($value$plusargs("dist_seed=%d", dist_seed));
+    if (dist_seed >= 0) void'($urandom(dist_seed));
     for (int i = 0; i < count; i++) begin
       // the simulator's randomize() fails now and then on constraints that
       // hold; such an image is drawn again
