@@ -9,11 +9,11 @@ Hoddesdon-J2K Packet Stage Units
 tile-parts and writes the codestream. Both take the tile at the job
 handshake with ``hd_ctrl``, which offers ``job_t2`` and ``job_cs`` together.
 
-The packets are produced by ``hd_t2_engine``, a sequencer that is also
-instantiated in ``hd_rate`` for the dry run (section 1 of the rate stage
-datasheet). The engine holds its own header coder, block state, tag-tree
-nodes and port B reader, so the dry run of tile n + 1 never touches the state
-of the real run of tile n. The parts of the engine are listed below.
+The packets are produced by ``hd_t2_engine``. The dry run of ``hd_rate``
+does not use the engine. It builds its own walk from ``hd_t2_geom``,
+``hd_t2_iter`` and ``hd_t2_walk`` and holds its own ``hd_t2_coder``, so the
+dry run of tile n + 1 never touches the state of the real run of tile n. The
+parts of the packet stage are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -22,6 +22,12 @@ of the real run of tile n. The parts of the engine are listed below.
      - Function
    * - ``hd_t2_engine``
      - Job start, packet sequence, block state, packet sizes, output mux
+   * - ``hd_t2_fill``
+     - Fill records of the allocation, one queue a layer
+   * - ``hd_t2_order``
+     - Geometry, packet order and precinct walk of the engine
+   * - ``hd_t2_parts``
+     - Packet bytes of every tile-part and every layer
    * - ``hd_t2_iter``
      - Precinct order of the node layout and packet order of the progression
    * - ``hd_t2_walk``
@@ -39,10 +45,9 @@ of the real run of tile n. The parts of the engine are listed below.
 --------------
 
 At the job handshake the engine copies the descriptor, the slot layout, the
-per-layer ``every_pass`` flags and thresholds, and then runs three steps. A
-start with ``rerun`` set keeps the descriptor and layout of the previous run
-and takes only new flags and thresholds, which is how ``hd_rate`` repeats
-the dry run during its search.
+per-layer ``every_pass`` flags and thresholds, and then runs three steps.
+The ``rerun`` input, which keeps the descriptor and layout of the previous
+run, is tied low in ``hd_t2``.
 
 1. ``hd_t2_geom`` fills its band table, one band a clock, in block-numbering
    order. Each entry holds the band's code-block cell range, the precinct to
@@ -63,18 +68,21 @@ passes to the coder, and then one operation a block. The engine takes each
 block through ``hd_t2_block`` and returns to the walk. A packet is made in
 up to three walks.
 
-1. Marking. A block takes every pass when the layer's ``every_pass`` flag is
-   set. Otherwise its remaining pass entries are read and the block stops at
-   its last hull point whose slope is at least the layer's threshold, or at
-   its point of the previous layer if that is later. Every block is sent as
-   ``COP_MARK``, flagged when this layer includes it for the first time.
+1. Marking. A block with a fill record for the layer (section 1.4) takes
+   the point of the record. Otherwise a block takes every pass when the
+   layer's ``every_pass`` flag is set, or its remaining pass entries are read
+   and the block stops at its last hull point whose slope is at least the
+   layer's threshold, or at its point of the previous layer if that is
+   later. Every block is sent as ``COP_MARK``, flagged when this layer
+   includes it for the first time.
 2. Header. ``COP_OPEN`` writes SOP and the first header bit, which tells
    whether any block contributes. For a contributing packet each block is
    sent as ``COP_CODE``. A block with new passes has its pass entries read
    into a segment memory first, where a codeword segment ends at every entry
    with the segment bit set and at the last pass of the contribution, and
-   its contribution then takes one beat a segment. ``COP_CLOSE`` ends the
-   header and writes EPH. ``Nsop`` counts the tile's packets from zero.
+   its contribution then takes one beat a segment. The first segment starts
+   at the bytes already sent, so it also holds the rest of a pass cut in an
+   earlier layer. ``COP_CLOSE`` ends the header and writes EPH. ``Nsop`` counts the tile's packets from zero.
 3. Body. Once the last header byte has left the coder, the code bytes of
    every contributing block are read from its area and passed on in header
    order. The reads of a packet are queued one block after another, so read
@@ -92,7 +100,44 @@ test of T.800 B.12.1.3, and the layers of that precinct follow one another.
 The smallest step is reduced over every component and resolution as a tree
 and registered at the job start, so it is off the position step.
 
-1.4 Packet stream
+With ``one_layer`` set at ``start_pkt``, ``hd_t2_iter`` offers only the
+packets of ``walk_layer``, in the order of the job's progression. The
+positional orders still step every position, but offer no packet of
+another layer. The rate stage walks each layer this way, so its fill steps
+visit the blocks in the order of the layer's packets. The engine leaves both
+inputs low.
+
+1.4 Fill records
+----------------
+
+The fill steps of the rate stage move some blocks past their threshold
+point. For each such block and layer, ``hd_rate`` sends one record on
+``hd_alloc_if`` before the allocation of the same tile (rate stage
+datasheet, section 2.1). ``hd_t2_fill`` stores up to 4,096 records a tile
+and takes them only while the allocation buffer is empty, because the
+records of tile n + 1 must not overwrite those that the run of tile n still
+reads. The record memory is cleared when the run ends.
+
+Records arrive layer by layer, so the records of each layer form one queue
+in the memory, with a read pointer a layer. A layer's records must come in
+the order in which its blocks appear in the layer's packets, which is the
+order of the marking walks. The marking walk of a block compares the block
+index with the head of its layer's queue, takes the record on a match and
+advances the pointer, so no search is made. The head is read one clock after
+the pointer moves, and the block step leaves more than two clocks between
+two lookups.
+
+The record's pass count replaces the block's point, and its byte count
+becomes the end of the contribution. A byte count below the end of the last
+pass means that pass is cut there. The cut pass counts in the layer's pass
+count, and the block's next contribution starts at the cut, so the rest of
+the cut pass is sent in the first codeword segment of that contribution.
+
+The bound checker asserts that no record is left untaken when a run ends,
+which catches a record out of packet order, and that no record arrives
+beyond the memory.
+
+1.5 Packet stream
 -----------------
 
 Besides the tile-part sizes the engine reports the packet bytes of every
@@ -267,7 +312,7 @@ The fields of ``hd_t2_hdr_if`` are listed below.
 ===============
 
 ``hd_t2_coder`` takes one operation of ``hd_t2_contrib_if`` a clock and
-codes it in a pipeline of 19 register stages. The stages are listed below
+codes it in a pipeline of 20 register stages. The stages are listed below
 in order.
 
 .. list-table::
@@ -282,6 +327,9 @@ in order.
    * - Levels 12 to 0
      - ``hd_t2_level``
      - One tag-tree level of both trees, read, update and write back
+   * - Leaf
+     - ``hd_t2_coder``
+     - Register after level 0, whose node macro is the slowest to read
    * - Head
      - ``hd_t2_coder``
      - Inclusion code, zero bit-plane code, pass count and Lblock increase
@@ -342,14 +390,20 @@ Lblock + floor(log2 p) bits. A beat holds up to 296 bits.
 3.3 Bit packer
 --------------
 
-The packer takes 64 bits of the beat a clock, so a beat of more than 64 bits
-holds the coder for one clock more for every further 64 bits. From the
-pending bits and the new ones it cuts up to ten bytes in order. A byte that
+The packer takes 48 bits of the beat a clock, so a beat of more than 48 bits
+holds the coder for one clock more for every further 48 bits. From the
+pending bits and the new ones it cuts up to eight bytes in order. A byte that
 follows 0xFF takes seven bits behind a zero bit, and such a byte is never
 0xFF, so stuffed bytes never follow each other. ``COP_OPEN`` writes SOP
 before its bit, and ``COP_CLOSE`` pads the last byte with zeros, appends
 0x00 when the header ends with 0xFF and writes EPH. The packet's SOP, header
 and EPH bytes are then reported on ``hd_t2_hdr_if``.
+
+The byte cuts form one chain through the eight bytes of a step, because each
+byte's width depends on whether the byte before it is 0xFF. The bit count
+taken in a clock is therefore registered with the beat, and a step's byte
+count is added to the packet size in the following step, so the chain ends
+at registers and no adder follows it.
 
 The output is a register with a valid/ready handshake. The whole pipeline
 advances together and stalls while the output is held or a long beat is
@@ -360,8 +414,8 @@ being packed. With ``DRY`` set the bytes are counted and never offered.
 
 With ``TRIAL`` set, each node word also holds a trial copy and an 18-bit
 trial tag, and the coder keeps a trial number that ``COP_TRIAL`` advances and
-``COP_CLEAR`` resets. Both engines are built without it, because every dry
-run of the present rate stage starts from ``COP_CLEAR``.
+``COP_CLEAR`` resets. The coder of ``hd_rate`` is built with it, and the
+coder of ``hd_t2`` without it.
 
 4. Codestream Writer
 ====================
@@ -441,7 +495,7 @@ The ports of the two units are listed below. Every unit also has ``clk``,
    * - ``hd_t2``
      - ``alloc``
      - ``hd_alloc_if.dst``
-     - Committed allocation from ``hd_rate``
+     - Committed allocation and fill records from ``hd_rate``
    * - ``hd_t2``
      - ``axi``
      - ``hd_axi_rd_if.client``
@@ -487,7 +541,10 @@ hold one set.
      - 13 level memories, 12,219 x 24 bits in all (section 3.1)
      - ``hd_ram_2p``
    * - Block state
-     - 4,096 x 83 bits
+     - 4,096 x 84 bits
+     - ``hd_ram_2p``
+   * - Fill records
+     - 4,096 x 48 bits
      - ``hd_ram_2p``
    * - Codeword segments of one block
      - 256 x 32 bits
@@ -499,7 +556,8 @@ hold one set.
 A node word holds the value, the lower bound and the known flag of both
 trees, and with ``TRIAL`` also a trial copy and its tag, 66 bits. A
 block-state word holds the block's pass count, zero bit-planes, Lblock, and
-the passes and length sent before and in the current layer. The level
+the passes and length sent before and in the current layer, and whether
+the current layer's point came from a fill record. The level
 memories hold 12,219 nodes against the 8,192 of a single node memory,
 because each level is sized for its own worst case.
 
@@ -554,9 +612,13 @@ initial state.
        tile, then the tile again
      - pass
    * - ``t2_budget_*``
-     - Budgeted tiles through the rate stage's search, listed in the rate
-       stage datasheet, section 5
-     - pass, except ``t2_budget_fill_s18``
+     - Budgeted tiles through the rate stage's search and fill steps,
+       listed in the rate stage datasheet, section 5
+     - pass
+   * - ``t2_fill_*``
+     - ``hd_t2`` alone with the model's thresholds and fill records, cut
+       passes included, every order, SOP, EPH and tile-part split
+     - pass
    * - ``t2_budget_reset_s19``
      - Reset in the middle of the rate stage's search, then the tile again
      - pass
@@ -572,18 +634,45 @@ initial state.
      - pass
 
 The bound checkers assert that the real run produces the tile-part sizes of
-the final dry run, and the testbench compares every real header with its
-dry-run size. ``hd_t2_coder_chk`` asserts the handshakes of the coder, that
-a clear never meets a tree operation in flight, and the stuffing rule over
-the header byte stream outside SOP and EPH. No test drives the coder with
-``TRIAL`` set, and the fill records of the rate stage are not applied by
-``hd_t2`` in this build.
+the final dry run and takes every fill record. ``hd_t2_coder_chk`` asserts
+the handshakes of the coder, that a clear never meets a tree operation in
+flight, and the stuffing rule over the header byte stream outside SOP and
+EPH. The trial operation is driven only through the rate stage's dry run in
+the chained tests.
 
 The coder takes one contribution a clock, but the engine still steps one
 block at a time and reads the block's pass entries from port B in its step,
 so the packet stage is limited by the engine, not by the coder. On
 ``t2_full_tile_s13`` (4,096 blocks of up to three passes, 544,627 bytes, 30%
 stalls and 20-clock read latency) the dry run and the real run together take
-425,237 clocks (``make test T=t2_full_tile_s13``). The throughput against the
+330,086 clocks (``make test T=t2_full_tile_s13``). The throughput against the
 tile period has not been measured on the target tiles.
 
+
+8. Synthesis
+============
+
+``hd_t2`` was synthesized and timed before placement at the slow corner of
+IHP SG13G2 and 64 MHz with
+``BUILD_DIR=$PWD/build/t2/syn SYNTH_JOBS=1 syn/synth.sh t2``. The results
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 200,277
+   * - Flops
+     - 36,987
+   * - SRAM macros
+     - 61
+   * - Worst setup slack
+     - +0.531 ns, packer intake to the pending-bit register
+   * - Worst hold slack before placement
+     - -0.776 ns, block step into the segment memory macro
+
+The header coder's level memories take 79,000 cells and 14,300 flops, and
+``hd_t2_geom`` 29,900 cells. ``hd_cs`` was not synthesized with this
+revision.

@@ -6,74 +6,166 @@ Hoddesdon-J2K Rate Stage Unit
 =============
 
 ``hd_rate`` takes a tile when ``hd_ctrl`` offers ``job_rate`` after the
-tile's last block has retired. It allocates the layers in order by
-bisection over the 16-bit log slope, and every trial is an exact dry run of
-the packet engine of ``hd_t2`` on the rate stage's own tag-tree, block-state
-and segment memories. The engine is described in the packet stage
-datasheet, section 1.
+tile's last block has retired. It loads the tile's pass tables once, then
+allocates the layers in order. Every size it compares with a budget is the
+exact byte count of a dry run of the packet header coder of ``hd_t2``
+(``hd_t2_coder``, with its own node memories), fed one code-block
+contribution a clock from the rate stage's block state. The rules are those
+of the encoder specification, section 10.
 
 A layer is searched when it or a later layer of the tile has a budget. The
-searched layers always come first, and the layers after the last budgeted
-one take every pass. A tile without any budget skips the search and runs
-the engine once, so its first layer carries every pass and the later layers
-are empty packets.
+searched layers come first, and the layers after the last budgeted one take
+every pass. The modules of the stage are listed below.
 
-1.1 Bisection
--------------
+.. list-table::
+   :header-rows: 1
 
-Layer l starts with lo = 0 and hi = T_(l-1), or 65536 for the first layer.
-Each of the 16 iterations runs the engine with mid = (lo + hi) >> 1 as the
-threshold of layer l, the committed thresholds of the earlier layers, and a
-threshold of 65536 for every later layer, so the later packets are empty.
-The run fits when the cumulative bytes through every budgeted layer k >= l
-are within the budget of k. hi takes mid when the run fits, and lo takes
-it otherwise. T_l is the final hi.
+   * - Module
+     - Function
+   * - ``hd_rate``
+     - Job, loading, sequencing of the tile, allocation
+   * - ``hd_rate_ctrl``
+     - Effective budgets, bisection, fill steps and commit of one layer
+   * - ``hd_rate_walk``
+     - Tag-tree layout of the tile and the packets of one layer
+   * - ``hd_rate_source``
+     - Coder operations, windows and segment lengths of each block
+   * - ``hd_rate_slots``
+     - Block records and the three contribution slots of every block
+   * - ``hd_rate_step``
+     - Four pass entries of a window a clock, point choice and segment terms
+   * - ``hd_rate_reader``
+     - Window reads from the pass cache or from DRAM
+   * - ``hd_rate_tally``
+     - Sweep totals and tile-part bins
+   * - ``hd_rate_records``
+     - Fill records of the tile
+   * - ``hd_rate_port``
+     - Port B requests of the loader, the streamed windows and the cut bytes
+   * - ``hd_rate_load``
+     - Block summaries and pass tables from the tile slot
+   * - ``hd_rate_cache``
+     - Pass cache of 8,192 entries in four banks
+   * - ``hd_rate_stream``
+     - Pass entries from DRAM in groups of four, for tiles beyond the cache
 
-Because the later layers are run as empty packets, each later budget is
-checked against the empty-packet bytes it still has to hold. This is the
-effective budget of the encoder specification, section 10, without a
-separate table of empty-packet sizes.
+1.1 Loading
+-----------
 
-1.2 Byte count
+The loader reads every block summary and keeps the pass count, the zero
+bit-planes and the block's first index in the pass cache. When the tile
+holds at most 8,192 passes, the pass entries follow into the cache, two a
+beat. Otherwise each window is read from the tile slot when it is needed,
+at two passes a beat. The walker then clears the coder's tag trees and sends
+the zero bit-planes of every block as committed state.
+
+1.2 Block state
+---------------
+
+Each block has a record and three contribution slots. The record holds the
+pass count, zero bit-planes, cache index, Lblock and the committed end
+(passes and bytes sent through the last committed layer). A slot holds one
+contribution through the layer in hand, with the terms of its codeword
+segments. The fields of a slot are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``passes``
+     - 8
+     - Passes through the layer
+   * - ``length``
+     - 24
+     - Code bytes through the layer
+   * - ``segments``
+     - 8
+     - Segments closed in this contribution (a pass with the segment bit)
+   * - ``width``
+     - 5
+     - Largest length bits less floor(log2 p) of the closed segments
+   * - ``open_pass``, ``open_byte``
+     - 8, 24
+     - Start of the open segment
+
+The slots hold the contribution at the upper bisection threshold (the last
+that fitted), at the lower threshold (the last that did not) and at the
+running trial. Their roles are kept once for the tile and change together
+after each decision, so a decision writes no memory. Each layer starts with
+the upper slot at the committed end and the lower slot at the block's last
+pass.
+
+1.3 Sweeps
+----------
+
+A sweep is one walk of the packets of the layer in hand, in the job's
+progression order, which is also the order of the fill steps. The walker
+uses the one-layer mode of ``hd_t2_iter``. For every packet it sends a
+marking walk of the packet's blocks, the packet start, a code walk when any
+block contributes, and the packet end. The operations are those of the
+packet stage datasheet, section 2.
+
+On a marking operation the source reads the block's record and slots and
+forms the trial contribution. A trial reads only the pass entries between
+the upper and the lower slot, four a clock, and stops at the first hull
+point below the threshold, because hull slopes fall along a block. The
+result goes into the trial slot. A block with an empty window is marked in
+one clock and reads no entry. On a code operation a contribution of one
+segment is sent in one beat from the trial slot alone. A contribution of
+several segments (terminate-all, bypass) reads its entries again from the
+committed end and sends the segment lengths four to a beat. A cut pass that
+ends a segment stays in the open segment.
+
+Every sweep except the commit sweep is a trial of the coder, so its tree
+updates are dropped with it. The sweep total is the sum over the packets of
+the layer of the coder's SOP, header and EPH bytes and of the body bytes
+counted on the marking walk. A trial fits when the committed bytes of the
+earlier layers, the sweep total and 14 bytes for each tile-part opened
+through this layer are together within the effective budget.
+
+1.4 Layer sequence
+------------------
+
+Each searched layer runs the sweeps below, in this order.
+
+1. One sweep with no new contribution. Its packet count gives the effective
+   budget, one later layer a clock. If this sweep does not fit, the layer
+   keeps T_l = T_(l-1), the flag ``BUDGET_IMPOSSIBLE`` is raised, and the
+   commit sweep follows at once.
+2. Sixteen bisection sweeps at mid = (lo + hi) >> 1. A fitting trial becomes
+   the upper slot, another the lower slot. T_l is the final hi.
+3. Fill step 1. One sweep per block with a hull point after its point,
+   trying that point. A sweep names its block by its place in the walk and
+   passes over blocks without a candidate, so such a block costs no sweep.
+4. Fill step 2. Sweeps that add the block's next pass whole while it fits.
+   The first pass that does not fit is cut. The byte count is bisected on
+   the total without header bit stuffing, then steps down, skipping counts
+   whose last byte (read from the tile slot) is 0xFF, until the exact total
+   fits. A segment-ending pass is cut only in the tile's last layer.
+5. The commit sweep, with the coder's committed state. It moves every
+   block's committed end and Lblock on, adds the packet bytes to the
+   tile-part bins, and writes a fill record for every block that a fill
+   step moved in this layer.
+
+A layer that takes every pass runs only its commit sweep.
+
+1.5 Byte count
 --------------
 
-The engine reports the bytes of every layer's packets (SOP, header, EPH
-and body). The check adds 14 bytes for the SOT and SOD markers of each
-tile-part. When tile-parts split by layer (LRCP with ``TP_SPLIT``) a
-layer's markers are counted with it, and otherwise every tile-part's
-markers are counted from the first layer on. The layer sums are added one
-layer a clock and compared a clock later.
-
-The main header and the optional marker segments of a tile's first
-tile-part header (COD, COC, QCD, QCC, RGN) are not part of the count,
-because they are decided in ``hd_cs``.
-
-1.3 Impossible budget
----------------------
-
-When no trial of a layer fits, one more run is made at hi, which gives the
-layer no new contribution. If that run does not fit either, the status flag
-``BUDGET_IMPOSSIBLE`` is raised. In both cases the layer keeps
-T_l = T_(l-1), the later layers are still allocated, and the tile
-completes.
-
-1.4 Final run
--------------
-
-After the last searched layer, one more run with every committed threshold
-gives the tile-part count and the exact packet bytes of each tile-part. The
-run bins each packet by the split rule of the encoder specification,
-section 12: the layer for LRCP, the resolution for RLCP and RPCL, the
-component for CPRL, and one bin otherwise.
+Tile-parts are binned as the encoder specification, section 12, gives: by
+layer for LRCP, by resolution for RLCP and RPCL, by component for CPRL, and
+one bin otherwise. The main header and the marker segments of a tile-part
+header other than SOT and SOD are outside every budget.
 
 2. Commit
 =========
 
-``hd_rate`` offers the allocation on ``hd_alloc_if`` and, once ``hd_t2`` has
-taken it, reports completion on ``done``. ``hd_t2`` takes the allocation into
-a buffer of its own at once, so the rate stage is free for the next tile
-while the packet stage writes this one. The fields of the allocation are
-listed below.
+After the last layer the used bins, in order, become the tile-parts.
+``hd_rate`` then sends the fill records and offers the allocation on
+``hd_alloc_if``. Once ``hd_t2`` has taken it, completion is reported on
+``done``. The allocation fields are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -106,16 +198,14 @@ listed below.
 The completion carries result ``OK``, the same flags, and in ``bytes`` the
 packet bytes of the tile.
 
-2.1 Fill choices
+2.1 Fill records
 ----------------
 
-The fill steps move some blocks past their threshold point. The fill steps
-and these records are not in this build (section 4). For every block that a
-fill step moved in layer l, ``hd_rate`` sends one record with the
-block's final point in that layer, one record a clock, before it raises
-``valid`` for the same tile. Records come layer by layer and, within a
-layer, in packet order. The record fields of ``hd_alloc_if`` are listed
-below.
+For every block that a fill step moved in layer l, ``hd_rate`` sends one
+record with the block's final point in that layer, one record a clock,
+before it raises ``valid`` for the same tile. Records come layer by layer
+and, within a layer, in the order of that layer's packets. The record
+fields of ``hd_alloc_if`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -141,10 +231,16 @@ below.
 
 A block without a record in layer l ends that layer at its threshold point,
 the last hull point with slope at least ``threshold[l]``, or at its point of
-layer l - 1 if that is later. A record replaces that point. When
-``fill_bytes`` is below the cumulative length of pass ``fill_passes - 1``,
-that pass is cut there, and the rest of it goes with the block's next
-contribution, in the same codeword segment.
+layer l - 1 if that is later. A record replaces that point. Its
+``fill_passes`` is always above the point of layer l - 1, and
+``fill_bytes`` lies above the cumulative length of pass
+``fill_passes - 2`` and at most that of pass ``fill_passes - 1``. Below the
+latter, that pass is cut there, and the rest of it goes with the block's
+next contribution in the same codeword segment.
+
+The records of a tile are held in a memory of 4,096 entries. A layer stops
+its fill steps when the marks it has made could overflow the entries left,
+so a record is never lost.
 
 3. Ports
 ========
@@ -163,92 +259,123 @@ The ports of ``hd_rate`` are listed below, besides ``clk``, ``rst_n`` and
      - Tile job, descriptor and slot layout
    * - ``axi``
      - ``hd_axi_rd_if.client``
-     - Port B reads of block summaries and pass entries
+     - Port B reads of block summaries, pass entries and code bytes
    * - ``alloc``
      - ``hd_alloc_if.src``
-     - Committed allocation to ``hd_t2``
+     - Fill records and committed allocation to ``hd_t2``
    * - ``done``
      - ``hd_done_if.unit``
      - Tile completion
 
-The descriptor and slot layout are only valid during the job handshake, so
-the first run starts at the handshake and later runs restart the engine
-with the job it already holds (``rerun``).
+A code byte for a cut is requested only when no streamed window is still
+arriving, so a late pass entry is never taken for it.
 
-4. Build State
+4. Memories
+===========
+
+The memories of the stage are listed below, all behind the project's
+wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Wrapper
+   * - Pass cache
+     - 4 x 2,048 x 64 bits
+     - ``hd_ram_1p``
+   * - Block records
+     - 4,096 x 65 bits
+     - ``hd_ram_2p``
+   * - Contribution slots
+     - 3 x 4,096 x 77 bits
+     - ``hd_ram_2p``
+   * - Fill marks
+     - 4,096 x 5 bits
+     - ``hd_ram_2p``
+   * - Pass counts for loading
+     - 4,096 x 8 bits
+     - ``hd_ram_2p``
+   * - Fill records
+     - 4,096 x 48 bits
+     - ``hd_ram_2p``
+   * - Coder nodes
+     - as in the packet stage datasheet, section 6
+     - ``hd_ram_1p``
+
+5. Build State
 ==============
 
-The parts of the allocation are listed below with their state in this
-build.
+The state of the parts of the stage in this build is listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - State
-   * - Truncation of a block at a slope threshold
-     - Built in the engine
-   * - Exact tile total through a layer by dry run
+   * - Bisection, effective budgets, ``BUDGET_IMPOSSIBLE``
+     - Built, equal to the reference model on every budgeted T2 test
+   * - Both fill steps and the commit sweep after them
+     - Built, equal to the reference model on every budgeted T2 test
+   * - Pass cache, block state with three slots, windows
      - Built
-   * - Bisection, 16 iterations a layer
-     - Built
-   * - Effective budgets through empty later layers
-     - Built
-   * - ``BUDGET_IMPOSSIBLE``
-     - Built
-   * - Fill steps after the bisection, and the fill records of section 2.1
-     - Not in this build
-   * - Pass cache of 8,192 entries, block state with three slots, sweeps of
-       one contribution a clock through the shared header coder
-     - Not in this build
+   * - Header terms of a contribution of several segments
+     - Read again from its pass entries at each code operation, so such a
+       contribution costs a clock for every four of its passes
+   * - Fill trials
+     - Each trial is a sweep of the whole layer, although it changes one
+       packet, so the fill steps cost far more clocks than the bisection
+   * - Timing at 64 MHz, slow corner
+     - Not met. Before placement the unit fails by 2.7 ns, and every
+       failing path lies inside its header coder instance. The rate stage's
+       own logic meets the clock.
+   * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
+     - Not measured, because ``make perf`` has no such tile yet
 
-Without the fill steps a layer can stop well short of its budget when one
-hull step adds a large share of it. Every run is a whole engine run, which
-reloads the block summaries, clears the tag-tree nodes and reads the pass
-entries from the tile slot. A run costs about 20,000 clocks on the small
-test tiles, and a tile with four searched layers needs 65 to 70 runs, so the
-stage is far slower than the tile period on large tiles.
-
-5. Verification
+6. Verification
 ===============
 
-``dv/unit/t2`` runs ``hd_rate`` before ``hd_t2``. Budgeted tiles are checked
-against a rate model written from the encoder specification, section 10,
-on top of the packet model. The model computes the effective budgets from
-the empty-packet bytes, runs the bisection with whole packet-model runs,
-and tests every layer for the impossible case at its previous threshold.
-The tests are listed below, all with random stalls on every channel and
-random initial state.
+``dv/unit/t2`` runs ``hd_rate`` before ``hd_t2``. Budgeted tiles are
+compared with the reference model, which allocates by the encoder
+specification, section 10. The thresholds, the impossible-budget flag, the
+tile-part sizes of the dry run and every packet byte must equal the model,
+with random stalls on every channel and random initial state. The budgeted
+tests are listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Content
-     - Result
    * - ``t2_budget_s15``
-     - Four budgeted tiles, thresholds and flags against the model, every
-       budget met, packets and tile-part sizes byte for byte
-     - pass
+     - Four budgeted tiles
    * - ``t2_budget_stall_s16``
-     - The same with 50% stalls and 60-clock read latency
-     - pass
+     - 50% stalls and 60-clock read latency
    * - ``t2_budget_impossible_s17``
-     - First-layer budget of 1 to 6 bytes, flag raised and the tile
-       completes
-     - pass
-   * - ``t2_budget_reset_s19``
-     - Reset 150,000 clocks into the first tile's search, then the tile
-       again and a second tile
-     - pass
+     - First-layer budget of 1 to 6 bytes, flag raised and the tile completes
    * - ``t2_budget_fill_s18``
-     - Every layer whose lossless size exceeds its budget must reach 97%
-       of it
-     - fail, 6 of 8 layers below 97% without the fill steps
+     - Every layer above its lossless size reaches 97% of its budget
+   * - ``t2_budget_reset_s19``
+     - Reset 150,000 clocks into the first tile's allocation
+   * - ``t2_four_comps_budget_s22``
+     - Four components
+   * - ``t2_budget_loose_s23`` to ``t2_budget_small_s27``
+     - Loose, tight, close pairs of, above-lossless and too-small budgets
+   * - ``t2_budget_styles_s28`` to ``t2_budget_bypass_s30``
+     - Random style flags, terminate-all, bypass
+   * - ``t2_budget_prog_s31``
+     - All five progressions with SOP and EPH
+   * - ``t2_budget_pair_s32``
+     - Close budget pair with SOP and EPH, 18 packets
 
-A bound assertion checks that the real run of ``hd_t2`` produces the
-tile-part sizes of the final dry run, and the testbench compares every real
-header with its dry-run size. The checker also asserts that the search
-interval stays ordered, that committed thresholds never rise from one layer
-to the next, and that a run starts only on an idle engine. Throughput has
-not been measured.
+Tests from ``t2_budget_fill_s18`` on also check the 97% rule where the
+encoder specification, section 10.1, requires it. Every test above passes.
+No budgeted test yet has more than 8,192 passes in a tile, so the streamed
+windows are run only without budgets (``t2_full_tile_s13``). A bound assertion checks
+that the real run of ``hd_t2`` produces the tile-part sizes of the final
+dry run. The checker also asserts the port handshakes, that fill records
+come before the allocation, that the search interval stays ordered, that
+thresholds never rise from one layer to the next, that the three slots
+always have three roles, and that a sweep starts only after the one before
+it.

@@ -118,7 +118,18 @@ they never fall from one layer to the next.
      - Loose: rising shares of the lossless size, some layers without a
        budget, the last layer with one half of the time
 
-3.4 Directed Tiles
+3.4 Fill Records
+----------------
+
+With ``+chain=0`` and ``+budgets=1`` the rate stage is not run. The model
+allocates the tile, and the testbench sends ``hd_t2`` the model's thresholds,
+``every_pass`` set for the layers after the last budget, and one fill record
+for every block whose point in a searched layer differs from its threshold
+point or ends inside a pass. The records of a layer are sent in the order of
+that layer's packets, with random gaps, before the allocation. They are
+driven at the falling clock edge.
+
+3.5 Directed Tiles
 ------------------
 
 The directed tiles of ``+directed`` are listed below.
@@ -180,11 +191,11 @@ line. The checks are listed below.
      - Tile-part count and the packet bytes of every tile-part equal the
        model's
    * - Packets
-     - Every byte equals the model's, in order, and every tile-part starts
-       where the model's does
+     - Every byte equals the model's, in order, checked as it arrives, and
+       every tile-part starts where the model's does
    * - Markers
-     - No 0xFF is followed by a byte above 0x8F except SOP and EPH, and no
-       tile-part ends on 0xFF
+     - No 0xFF is followed by a byte above 0x8F outside the SOP segment
+       (whose ``Nsop`` can hold 0xFF) and EPH, and no tile-part ends on 0xFF
    * - Budgets
      - The model's allocation holds every budget unless the budget is
        impossible
@@ -196,7 +207,7 @@ line. The checks are listed below.
        the test (section 10.1 of the encoder specification).
    * - Directed tiles
      - The header bytes, Lblock, packet shapes and layer sizes given in
-       section 3.4
+       section 3.5
    * - Read port
      - ``ARADDR`` 16-byte aligned, at most 16 beats, no burst across 4 KB,
        ``RREADY`` never low with read data
@@ -223,7 +234,8 @@ The plusargs are listed below.
      - Tiles run
    * - ``+chain=0``
      - 1
-     - ``hd_t2`` alone, with random thresholds and every-pass flags
+     - ``hd_t2`` alone, with random thresholds and every-pass flags, or
+       with the model's allocation and fill records under ``+budgets=1``
    * - ``+passes=N``
      - 40
      - Largest pass count of a block
@@ -244,7 +256,7 @@ The plusargs are listed below.
      - Fail on a layer below 97% of its budget
    * - ``+directed=N``
      - 0
-     - Directed tile of section 3.4
+     - Directed tile of section 3.5
    * - ``+stall=P``, ``+latency=N``
      - 30, 20
      - Percent of stalled clocks on every channel, largest read latency
@@ -309,13 +321,23 @@ The tests of ``tests.list`` are listed below. They run with
      - Directed tile 7
    * - ``t2_styles_s38``
      - Random style flags and up to 60 passes through the chain
+   * - ``t2_fill_s39`` to ``t2_fill_styles_s45``
+     - ``hd_t2`` alone with the model's allocation and fill records (section
+       3.4): random, tight, close pairs, a first budget below the headers
+       with SOP and EPH, terminate-all, bypass, random style flags
+   * - ``t2_fill_lrcp_s46`` to ``t2_fill_cprl_s50``
+     - The same, one progression order each, with SOP, EPH and tile-part
+       split where the order allows
+   * - ``t2_fill_pair_s51``
+     - Directed tile 8 with ``hd_t2`` alone
 
 7. Results
 ==========
 
-The tests below were built with the flags of ``scripts/run_tests.py`` from
-the working tree of this revision, in which ``hd_rate`` has no fill steps
-yet, and each test line was run on its own. The results are listed below.
+All 51 lines of ``tests.list`` were run together with
+``make test T=t2 JOBS=2`` on the working tree of this revision, with the
+rate stage's fill steps and records in place. Every line passed, and the
+results are summarized below.
 
 .. list-table::
    :header-rows: 1
@@ -324,44 +346,32 @@ yet, and each test line was run on its own. The results are listed below.
    * - Tests
      - Result
      - Note
-   * - ``t2_chain_s1`` to ``t2_direct_long_s14``, ``t2_four_comps_s20``,
-       ``t2_four_comps_direct_s21``, ``t2_styles_s38``
+   * - ``t2_chain_s1`` to ``t2_direct_long_s14``, ``t2_four_comps_*``,
+       ``t2_styles_s38``
      - pass
-     - Fourteen lines, resets and directed tiles 1 to 3 included
-   * - ``t2_budget_s15``, ``t2_budget_stall_s16``,
-       ``t2_budget_impossible_s17``, ``t2_budget_reset_s19``,
-       ``t2_four_comps_budget_s22``
+     - Resets and directed tiles 1 to 3 included
+   * - ``t2_budget_s15`` to ``t2_budget_pair_s32``
      - pass
-     - With ``+fill=0``
+     - Thresholds, flags, dry-run sizes and every byte equal the model's
    * - ``t2_ff_boundary_s33`` to ``t2_empty_packets_s37``
      - pass
      - Directed tiles 4 to 7
-   * - ``t2_budget_fill_s18``
-     - fail
-     - Tile-part sizes of the dry run differ from the model's (7 bytes
-       against 1,907 in tile 0), because ``hd_rate`` has no fill steps
-   * - ``t2_budget_small_s27``, ``t2_budget_pair_s32``
-     - fail
-     - The same cause (5,644 bytes against 7,097, and 10,084 against
-       10,086)
+   * - ``t2_fill_s39`` to ``t2_fill_pair_s51``
+     - pass
+     - 1,328 fill records, 80 contributions ending inside a pass, 33 of
+       them in a pass that ends a segment
 
-``t2_budget_loose_s23`` to ``t2_budget_styles_s28`` and
-``t2_budget_termall_s29`` to ``t2_budget_prog_s31`` were not run, because
-they fail on the same cause until ``hd_rate`` has the fill steps.
+No budgeted layer of the ``t2_fill_*`` tests fell below 97% of its budget
+outside the cases of section 10.1 of the encoder specification. One layer
+of ``t2_fill_rpcl_s48`` was counted as the terminate-all case.
 
-The model's side of the budget checks was also run without the units
-(``+model_only=1``) on 60 random budgeted tiles (seed 101) and 40 under
-terminate-all (seed 102). No layer exceeded its budget. Of 120 layers whose
-lossless size was larger than the budget, 4 stayed below 97%, and of 80
-under terminate-all, 3. In all seven every block's next pass ends a segment
-and is larger than the room left, the third case of section 10.1 of the
-encoder specification. The lowest was layer 0 of tile 12 of seed 101, with
-118 of 729 bytes and a lossless size of 4,807 bytes.
+Note that the sink's random ``ready`` draws from the same generator as the
+tiles, so a change of the units' timing changes the tiles of later tile
+numbers in every test.
 
 8. Not Checked
 ==============
 
 The testbench does not compare each real packet header with its dry-run
 size, because that needs signals inside the units; the bound checkers
-compare the tile-part sizes. In ``hd_t2``-alone runs no fill choice is sent
-with the allocation. The rate stage's run time is not measured.
+compare the tile-part sizes. The rate stage's run time is not measured.

@@ -18,6 +18,7 @@ rtl/coding/hd_bpc_pkg.sv
 rtl/coding/hd_mq_pkg.sv
 rtl/packet/hd_t2_pkg.sv
 rtl/packet/hd_cs_pkg.sv
+rtl/rate/hd_rate_pkg.sv
 
 // ----------------------------------------------------------------------------
 // Interfaces
@@ -109,9 +110,24 @@ rtl/packet/hd_t2_coder.sv
 rtl/packet/hd_t2_geom.sv
 rtl/packet/hd_t2_iter.sv
 rtl/packet/hd_t2_walk.sv
+rtl/packet/hd_t2_fill.sv
+rtl/packet/hd_t2_parts.sv
+rtl/packet/hd_t2_order.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv
 rtl/packet/hd_t2.sv
+rtl/rate/hd_rate_cache.sv
+rtl/rate/hd_rate_load.sv
+rtl/rate/hd_rate_stream.sv
+rtl/rate/hd_rate_step.sv
+rtl/rate/hd_rate_walk.sv
+rtl/rate/hd_rate_tally.sv
+rtl/rate/hd_rate_records.sv
+rtl/rate/hd_rate_port.sv
+rtl/rate/hd_rate_slots.sv
+rtl/rate/hd_rate_reader.sv
+rtl/rate/hd_rate_source.sv
+rtl/rate/hd_rate_ctrl.sv
 rtl/rate/hd_rate.sv
 rtl/packet/hd_cs_pack.sv
 rtl/packet/hd_cs_wr.sv

@@ -18,13 +18,23 @@ module hd_rate_chk
     input logic                        beats_ready,
     input logic                        alloc_valid,
     input logic                        alloc_ready,
+    input logic                        fill_valid,
+    input logic                        fill_ready,
+    input logic [          43:0]       fill_record,
     input logic                        done_valid,
     input logic                        done_ready,
-    input logic                        engine_busy,
-    input logic                        engine_start,
+    input logic                        contrib_valid,
+    input logic                        contrib_ready,
+    input logic                        sweep_go,
+    input logic                        sweep_running,
+    input logic                        packet_valid,
+    input logic                        pending_ready,
     input logic                        searching,
     input logic [          16:0]       lo,
     input logic [          16:0]       hi,
+    input logic [           1:0]       role_hi,
+    input logic [           1:0]       role_lo,
+    input logic [           1:0]       role_trial,
     input logic [LAYERS_MAX-1:0]       searched,
     input logic [LAYERS_MAX-1:0][16:0] threshold
 );
@@ -43,7 +53,13 @@ module hd_rate_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || flush); a_ar_hold :
+  default disable iff (!rst_n || flush);
+
+  // ---------------------------------------------------------------------------
+  // Port B reads
+  // ---------------------------------------------------------------------------
+
+  a_ar_hold :
   assert property (arvalid && !arready |=> arvalid && $stable(araddr) && $stable(arlen));
   a_ar_len :
   assert property (arvalid |-> arlen < 8'(AXI_LEN_MAX));
@@ -51,25 +67,45 @@ module hd_rate_chk
   assert property (arvalid |-> (13'(araddr[11:0]) + ((13'(arlen) + 13'd1) << 4)) <= 13'd4096);
   a_r_taken :
   assert property (rvalid |-> rready && beats_ready);
+
+  // ---------------------------------------------------------------------------
+  // Allocation, fill records and completion
+  // ---------------------------------------------------------------------------
+
   a_alloc_hold :
   assert property (alloc_valid && !alloc_ready |=> alloc_valid);
+  a_fill_hold :
+  assert property (fill_valid && !fill_ready |=> fill_valid && $stable(fill_record));
+  a_fill_before_alloc :
+  assert property (fill_valid |-> !alloc_valid);
   a_done_hold :
   assert property (done_valid && !done_ready |=> done_valid);
+  a_contrib_hold :
+  assert property (contrib_valid && !contrib_ready |=> contrib_valid);
 
-  // the allocation is offered only once the dry run is over
-  a_commit_after_run :
-  assert property (alloc_valid |-> !engine_busy);
+  a_thresholds_fall :
+  assert property (alloc_valid |-> thresholds_fall(searched, threshold));
 
-  // a run starts only on an idle engine
-  a_start_idle :
-  assert property (engine_start |-> !engine_busy);
+  // ---------------------------------------------------------------------------
+  // Sweeps
+  // ---------------------------------------------------------------------------
+
+  // a sweep starts only once the one before it has ended
+  a_sweep_idle :
+  assert property (sweep_go |-> !sweep_running);
+
+  // every opened packet finds room for its body count
+  a_pending_room :
+  assert property (packet_valid |-> pending_ready);
 
   // the search interval stays ordered and within the slope range
   a_interval :
   assert property (searching |-> lo <= hi && hi <= 17'h10000);
 
-  a_thresholds_fall :
-  assert property (alloc_valid |-> thresholds_fall(searched, threshold));
+  // the three slots of a block always have three roles
+  a_roles :
+  assert property (role_hi != role_lo && role_hi != role_trial && role_lo != role_trial &&
+                   role_hi != 2'd3 && role_lo != 2'd3 && role_trial != 2'd3);
 
   // after a clock of reset, no request or ready is raised
   a_reset_quiet :

@@ -30,7 +30,12 @@ module hd_t2_chk
     input logic      [    PART_W-1:0]       dry_parts,
     input logic      [ PARTS_MAX-1:0][31:0] dry_bytes,
     input logic      [    PART_W-1:0]       real_parts,
-    input logic      [ PARTS_MAX-1:0][31:0] real_bytes
+    input logic      [ PARTS_MAX-1:0][31:0] real_bytes,
+    input logic                             fill_valid,
+    input logic                             fill_ready,
+    input logic      [           3:0]       fill_layer,
+    input logic                             fill_left,
+    input logic                             fill_overrun
 );
 
   default clocking cb @(posedge clk);
@@ -65,6 +70,19 @@ module hd_t2_chk
   // Real tile-parts have exactly the sizes of the dry run.
   a_dry_sizes :
   assert property (finishing |-> real_parts == dry_parts && real_bytes == dry_bytes);
+
+  // fill records
+  a_fill_hold :
+  assert property (fill_valid && !fill_ready |=> fill_valid && $stable(fill_layer));
+  a_fill_before_alloc :
+  assert property (fill_valid |-> !(alloc_valid && alloc_ready));
+  a_fill_room :
+  assert property (!fill_overrun);
+
+  // Every record is met by the marking walk of its layer, which fails when
+  // a record is out of the layer's packet order.
+  a_fill_applied :
+  assert property (finishing |-> !fill_left);
 
   // after a clock of reset, no request or ready is raised
   a_reset_quiet :

@@ -41,14 +41,6 @@ module hd_t2
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign alloc.ready = !held;
-  assign alloc.fill_ready = 1'b1;
-
-  // fill records not taken yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic fill_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign fill_unused = alloc.fill_valid ^ (^alloc.fill_layer) ^ (^alloc.fill_block)
-      ^ (^alloc.fill_passes) ^ (^alloc.fill_bytes);
   assign job.ready   = held && !running;
   assign start       = job.valid && job.ready;
 
@@ -96,6 +88,47 @@ module hd_t2
   assign pkt.plan_bytes = held_bytes;
 
   // ---------------------------------------------------------------------------
+  // Fill records
+  // ---------------------------------------------------------------------------
+
+  logic [        3:0] fill_layer;
+  logic [BLOCK_W-1:0] fill_block;
+  logic               fill_take;
+  logic               fill_hit;
+  logic [ PASS_W-1:0] fill_passes;
+  logic [  LEN_W-1:0] fill_bytes;
+  // checked by the bound checker at the end of the run
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               fill_left;
+  logic               fill_overrun;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Records of the next tile are refused until this tile's run has ended,
+  // because they share one memory.
+  hd_t2_fill u_fill (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .accept    (!held),
+      .clear     (running && plan_sent && engine_seen && !engine_busy),
+      .rec_valid (alloc.fill_valid),
+      .rec_ready (alloc.fill_ready),
+      .rec_layer (alloc.fill_layer),
+      .rec_block (alloc.fill_block),
+      .rec_passes(alloc.fill_passes),
+      .rec_bytes (alloc.fill_bytes),
+      .rewind    (start),
+      .layer     (fill_layer),
+      .block     (fill_block),
+      .take      (fill_take),
+      .hit       (fill_hit),
+      .passes    (fill_passes),
+      .bytes     (fill_bytes),
+      .left      (fill_left),
+      .overrun   (fill_overrun)
+  );
+
+  // ---------------------------------------------------------------------------
   // Real run
   // ---------------------------------------------------------------------------
 
@@ -111,6 +144,12 @@ module hd_t2
       .layout        (job.layout),
       .every_pass    (held_every),
       .threshold     (held_threshold),
+      .fill_layer    (fill_layer),
+      .fill_block    (fill_block),
+      .fill_take     (fill_take),
+      .fill_hit      (fill_hit),
+      .fill_passes   (fill_passes),
+      .fill_bytes    (fill_bytes),
       .busy          (engine_busy),
       .parts         (real_parts),
       .part_bytes    (real_bytes),

@@ -16,6 +16,10 @@ module hd_t2_block
     input  logic          [           1:0] mode,
     input  logic                           every,
     input  logic          [     SLOPE_W:0] threshold,
+    input  logic                           fill_hit,
+    input  logic          [    PASS_W-1:0] fill_passes,
+    input  logic          [     LEN_W-1:0] fill_bytes,
+    output logic                           fill_take,
     input  hd_blk_state_t                  blk_in,
     input  logic          [    ADDR_W-1:0] table_addr,
     input  logic          [    ADDR_W-1:0] code_addr,
@@ -67,6 +71,7 @@ module hd_t2_block
   assign contrib_fire = contrib_valid && contrib_ready;
   assign req_fire     = req_valid && req_ready;
   assign done         = state == ST_DONE;
+  assign fill_take    = (state == ST_ACT) && (mode == MODE_INCL) && fill_hit;
 
   // ---------------------------------------------------------------------------
   // Pass entries and codeword segments
@@ -90,6 +95,7 @@ module hd_t2_block
   logic                        entry_closes;
   logic                        entry_final;
   logic                        entry_above;
+  logic           [ LEN_W-1:0] entry_end;
   logic           [ LEN_W-1:0] entry_len;
   logic           [PASS_W-1:0] entry_passes;
   logic           [       2:0] entry_log2;
@@ -101,7 +107,9 @@ module hd_t2_block
   assign entry_final = scan_pass + 1'b1 == scan_end;
   assign entry_closes = entry.term || entry_final;
   assign entry_above = entry.hull && ({1'b0, entry.slope} >= threshold);
-  assign entry_len = entry.length - seg_start;
+  // a cut pass ends at the record's byte count
+  assign entry_end = (blk.filled && entry_final) ? blk.new_length : entry.length;
+  assign entry_len = entry_end - seg_start;
   assign entry_passes = seg_count + 1'b1;
   assign entry_log2 = floor_log2(entry_passes);
   assign entry_bits = 6'(bit_length(entry_len));
@@ -179,7 +187,7 @@ module hd_t2_block
     if (state == ST_ACT) begin
       case (mode)
         MODE_INCL: begin
-          req_valid = !every_step;
+          req_valid = !every_step && !fill_hit;
           req_bytes = LEN_W'(blk.passes - blk.done_passes) << 3;
         end
         MODE_HDR: req_valid = now && !req_sent;
@@ -223,9 +231,14 @@ module hd_t2_block
               end
             end
 
-            // every pass, or a scan of the remaining passes for the threshold
+            // fill record, every pass, or a threshold scan of the rest
             MODE_INCL: begin
-              if (every_step) begin
+              blk.filled <= fill_hit;
+              if (fill_hit) begin
+                blk.new_passes <= fill_passes;
+                blk.new_length <= fill_bytes;
+                state          <= ST_INCL_MIN;
+              end else if (every_step) begin
                 blk.new_passes <= every ? blk.passes : blk.done_passes;
                 state          <= ST_INCL_MIN;
               end else if (req_fire) begin
@@ -301,7 +314,7 @@ module hd_t2_block
             if (entry_closes) begin
               seg_total <= seg_total + 1'b1;
               seg_count <= '0;
-              seg_start <= entry.length;
+              seg_start <= entry_end;
               if (entry_need > 6'(seg_lblock)) begin
                 seg_lblock <= 5'(entry_need);
               end
@@ -309,7 +322,7 @@ module hd_t2_block
               seg_count <= entry_passes;
             end
             if (entry_final) begin
-              blk.new_length   <= entry.length;
+              blk.new_length   <= entry_end;
               seg_emit         <= '0;
               seg_read_pending <= 1'b1;
               state            <= ST_SEG_EMIT;

@@ -249,7 +249,19 @@ module hd_t2_coder
   hd_coder_tree_t                    t0;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign t0 = stage[0];
+  // The leaf level reads the deepest node macro, so its result is registered
+  // before the head stage.
+  logic                              leaf_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      leaf_valid <= 1'b0;
+      t0         <= '0;
+    end else if (advance) begin
+      leaf_valid <= stage_valid[0];
+      t0         <= stage[0];
+    end
+  end
 
   always_comb begin
     {pcode_bits, pcode_len} = pass_code(t0.beat.new_passes);
@@ -293,11 +305,11 @@ module hd_t2_coder
       h_len    <= '0;
       h_lblock <= '0;
     end else if (advance) begin
-      h_valid <= stage_valid[0] && (t0.beat.op inside {COP_OPEN, COP_CODE, COP_CLOSE});
+      h_valid <= leaf_valid && (t0.beat.op inside {COP_OPEN, COP_CODE, COP_CLOSE});
       h_beat  <= t0.beat;
       h_bits  <= head_bits;
       h_len   <= head_len;
-      if (stage_valid[0] && t0.beat.op == COP_CODE) begin
+      if (leaf_valid && t0.beat.op == COP_CODE) begin
         h_lblock <= lblock_now;
       end
     end
@@ -426,7 +438,8 @@ module hd_t2_coder
   );
 
   assign state = clearing ? ST_CLEAR :
-                 (tree_busy || h_valid || g1_valid || g2_valid || pack_busy) ? ST_RUN :
+                 (tree_busy || leaf_valid || h_valid || g1_valid || g2_valid || pack_busy) ?
+                 ST_RUN :
                  ST_IDLE;
   assign out.idle = state == ST_IDLE;
 

@@ -18,6 +18,12 @@ module hd_t2_engine
     input  hd_slot_layout_t                                layout,
     input  logic               [LAYERS_MAX-1:0]            every_pass,
     input  logic               [LAYERS_MAX-1:0][SLOPE_W:0] threshold,
+    output logic               [           3:0]            fill_layer,
+    output logic               [   BLOCK_W-1:0]            fill_block,
+    output logic                                           fill_take,
+    input  logic                                           fill_hit,
+    input  logic               [    PASS_W-1:0]            fill_passes,
+    input  logic               [     LEN_W-1:0]            fill_bytes,
     output logic                                           busy,
     output logic               [    PART_W-1:0]            parts,
     output logic               [ PARTS_MAX-1:0][     31:0] part_bytes,
@@ -69,71 +75,20 @@ module hd_t2_engine
   logic            [LAYERS_MAX-1:0][SLOPE_W:0] threshold_q;
 
   // ---------------------------------------------------------------------------
-  // Geometry
-  // ---------------------------------------------------------------------------
-
-  logic            [    COMP_W-1:0]            it_comp;
-  logic            [     RES_W-1:0]            it_res;
-  logic            [           4:0]            it_layer;
-  logic            [           1:0]            it_band;
-  logic            [    GRID_W-1:0]            it_px;
-  logic            [    GRID_W-1:0]            it_py;
-  // the precinct index is kept for packet traces
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic            [    PREC_W-1:0]            it_prec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        geom_ready;
-  logic                                        geom_started;
-  hd_band_grid_t                               band;
-  hd_res_grid_t                                res;
-
-  hd_t2_geom u_geom (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .flush   (flush),
-      .start   (state == ST_GEOM && !geom_started),
-      .job     (job_q),
-      .ready   (geom_ready),
-      .sel_comp(it_comp),
-      .sel_res (it_res),
-      .sel_band(it_band),
-      .band    (band),
-      .res     (res)
-  );
-
-  logic iter_start_pre;
-  logic iter_start_pkt;
-  logic iter_advance;
-  logic iter_ready;
-  logic iter_done;
-
-  hd_t2_iter #(
-      .DRY(DRY)
-  ) u_iter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .job      (job_q),
-      .res      (res),
-      .start_pre(iter_start_pre),
-      .start_pkt(iter_start_pkt),
-      .advance  (iter_advance),
-      .ready    (iter_ready),
-      .done     (iter_done),
-      .it_comp  (it_comp),
-      .it_res   (it_res),
-      .it_layer (it_layer),
-      .it_px    (it_px),
-      .it_py    (it_py),
-      .it_prec  (it_prec)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Precinct walk
+  // Packet order and precinct walk
   // ---------------------------------------------------------------------------
 
   hd_t2_walk_if walk ();
 
+  logic                      geom_ready;
+  logic                      geom_started;
+  logic                      iter_start_pre;
+  logic                      iter_start_pkt;
+  logic                      iter_advance;
+  logic                      iter_ready;
+  logic                      iter_done;
+  logic         [       4:0] it_layer;
+  logic         [PART_W-1:0] bin;
   logic                      walk_start;
   logic                      walk_done;
   logic                      walk_block;
@@ -149,20 +104,27 @@ module hd_t2_engine
     endcase
   end
 
-  hd_t2_walk u_walk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .start      (walk_start),
-      .with_band  (mode != MODE_BODY),
-      .block_op   (walk_op),
-      .single_band(it_res == '0),
-      .px         (it_px),
-      .py         (it_py),
-      .sel_band   (it_band),
-      .band       (band),
-      .walk       (walk),
-      .done       (walk_done)
+  hd_t2_order #(
+      .DRY(DRY)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .job       (job_q),
+      .geom_start(state == ST_GEOM && !geom_started),
+      .geom_ready(geom_ready),
+      .start_pre (iter_start_pre),
+      .start_pkt (iter_start_pkt),
+      .advance   (iter_advance),
+      .ready     (iter_ready),
+      .done      (iter_done),
+      .layer     (it_layer),
+      .bin       (bin),
+      .walk_start(walk_start),
+      .with_band (mode != MODE_BODY),
+      .block_op  (walk_op),
+      .walk      (walk),
+      .walk_done (walk_done)
   );
 
   // bands go straight to the coder, blocks wait for the block step
@@ -247,34 +209,50 @@ module hd_t2_engine
   // Walk state
   // ---------------------------------------------------------------------------
 
-  logic            [    BLOCK_W:0]       load_issued;
-  logic            [    BLOCK_W:0]       load_done;
-  logic            [   ADDR_W-1:0]       load_addr;
-  logic                                  clear_sent;
+  logic            [ BLOCK_W:0] load_issued;
+  logic            [ BLOCK_W:0] load_done;
+  logic            [ADDR_W-1:0] load_addr;
+  logic                         clear_sent;
   // only the pass count and zero bit-planes of a summary are needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_blk_summary_t                       summary;
+  hd_blk_summary_t              summary;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  any_new;
-  logic            [         31:0]       body_bytes;
-  logic            [         15:0]       packet_index;
-  logic            [   PART_W-1:0]       last_part;
-  logic                                  first_packet;
-  logic                                  part_pending;
-  logic            [PARTS_MAX-1:0]       part_used;
-  logic            [PARTS_MAX-1:0][31:0] bin_bytes;
-  logic            [   PART_W-1:0]       bin;
-  logic            [   PART_W-1:0]       bin_scan;
-  logic            [         31:0]       packet_bytes;
+  logic                         any_new;
+  logic            [      31:0] body_bytes;
+  logic            [      15:0] packet_index;
+  logic                         part_pending;
+  logic            [      31:0] packet_bytes;
 
   assign summary = hd_blk_summary_t'(fetch_data);
+  assign fill_layer = it_layer[3:0];
+  assign fill_block = block_k;
   assign packet_bytes = hdr_bytes + body_bytes + (job_q.sop ? 32'd6 : 32'd0) +
                         (job_q.eph ? 32'd2 : 32'd0);
 
-  assign bin = !job_q.tp_split ? '0 :
-               (job_q.prog == PROG_LRCP) ? PART_W'(it_layer) :
-               (job_q.prog == PROG_CPRL) ? PART_W'(it_comp) :
-               (job_q.prog == PROG_PCRL) ? '0 : PART_W'(it_res);
+
+  // ---------------------------------------------------------------------------
+  // Tile-parts
+  // ---------------------------------------------------------------------------
+
+  logic new_part;
+  logic parts_collected;
+
+  hd_t2_parts u_parts (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .start      (state == ST_IDLE && start),
+      .add        (state == ST_PKT_DONE),
+      .bin        (bin),
+      .layer      (it_layer[3:0]),
+      .bytes      (packet_bytes),
+      .collect    (state == ST_PARTS),
+      .new_part   (new_part),
+      .collected  (parts_collected),
+      .parts      (parts),
+      .part_bytes (part_bytes),
+      .layer_bytes(layer_bytes)
+  );
 
   // ---------------------------------------------------------------------------
   // Block step
@@ -292,7 +270,6 @@ module hd_t2_engine
   logic          [ADDR_W-1:0] table_addr;
   logic          [ADDR_W-1:0] code_addr;
 
-
   hd_t2_block #(
       .DRY(DRY)
   ) u_block (
@@ -303,6 +280,10 @@ module hd_t2_engine
       .mode         (2'(mode)),
       .every        (every_q[it_layer[3:0]]),
       .threshold    (threshold_q[it_layer[3:0]]),
+      .fill_hit     (fill_hit),
+      .fill_passes  (fill_passes),
+      .fill_bytes   (fill_bytes),
+      .fill_take    (fill_take),
       .blk_in       (blk_rd_data),
       .table_addr   (table_addr),
       .code_addr    (code_addr),
@@ -479,14 +460,6 @@ module hd_t2_engine
       body_bytes    <= '0;
       packet_index  <= '0;
       part_pending  <= 1'b0;
-      first_packet  <= 1'b1;
-      last_part     <= '0;
-      part_used     <= '0;
-      bin_bytes     <= '0;
-      bin_scan      <= '0;
-      parts         <= '0;
-      part_bytes    <= '0;
-      layer_bytes   <= '0;
       hdr_bytes     <= '0;
       hdr_done_seen <= 1'b0;
       body_pending  <= '0;
@@ -515,12 +488,6 @@ module hd_t2_engine
             load_addr    <= rerun ? layout_q.table_base : layout.table_base;
             clear_sent   <= 1'b0;
             packet_index <= '0;
-            first_packet <= 1'b1;
-            part_used    <= '0;
-            bin_bytes    <= '0;
-            parts        <= '0;
-            part_bytes   <= '0;
-            layer_bytes  <= '0;
           end
         end
 
@@ -566,7 +533,6 @@ module hd_t2_engine
         // ---------------------------------------------------------------------
 
         ST_PKT_WAIT: begin
-          bin_scan <= '0;
           if (iter_done) begin
             state <= ST_PARTS;
           end else if (iter_ready) begin
@@ -579,7 +545,7 @@ module hd_t2_engine
           body_bytes    <= '0;
           hdr_done_seen <= 1'b0;
           mode          <= MODE_INCL;
-          part_pending  <= !DRY && (first_packet || (bin != last_part));
+          part_pending  <= !DRY && new_part;
           state         <= ST_WALK_START;
         end
 
@@ -614,23 +580,12 @@ module hd_t2_engine
 
         ST_PKT_DONE: begin
           mode <= MODE_INCL;
-          bin_bytes[bin[3:0]] <= bin_bytes[bin[3:0]] + packet_bytes;
-          layer_bytes[it_layer[3:0]] <= layer_bytes[it_layer[3:0]] + packet_bytes;
-          part_used[bin[3:0]] <= 1'b1;
-          last_part <= bin;
-          first_packet <= 1'b0;
           packet_index <= packet_index + 1'b1;
           state <= ST_PKT_WAIT;
         end
 
-        // used bins in order become the tile-parts
         ST_PARTS: begin
-          if (part_used[bin_scan[3:0]]) begin
-            part_bytes[parts[3:0]] <= bin_bytes[bin_scan[3:0]];
-            parts                  <= parts + 1'b1;
-          end
-          bin_scan <= bin_scan + 1'b1;
-          if (bin_scan == PART_W'(PARTS_MAX - 1)) begin
+          if (parts_collected) begin
             state <= ST_IDLE;
           end
         end

@@ -19,6 +19,9 @@ module hd_t2_iter
     input  hd_res_grid_t              res,
     input  logic                      start_pre,
     input  logic                      start_pkt,
+    // packets of one layer only, in the job's order
+    input  logic                      one_layer = 1'b0,
+    input  logic         [       3:0] walk_layer = '0,
     input  logic                      advance,
     output logic                      ready,
     output logic                      done,
@@ -49,6 +52,7 @@ module hd_t2_iter
 
   state_e             state;
   logic               pre;
+  logic               single;
   logic               positional;
   logic               layer_major;
   logic               res_valid;
@@ -56,7 +60,7 @@ module hd_t2_iter
   logic   [RES_W-1:0] res_max;
 
   // The dry run visits every layer in turn, which gives the same packet sizes.
-  assign positional = !DRY && (job.prog inside {PROG_RPCL, PROG_PCRL, PROG_CPRL});
+  assign positional = (!DRY || single) && (job.prog inside {PROG_RPCL, PROG_PCRL, PROG_CPRL});
   assign layer_major = DRY || (job.prog == PROG_LRCP);
   assign res_valid   = (int'(it_comp) < int'(job.ncomp)) && (it_res <= job.comp[it_comp].levels) &&
                        (res.x1 != res.x0) && (res.y1 != res.y0);
@@ -170,6 +174,7 @@ module hd_t2_iter
     if (!rst_n || flush) begin
       state    <= IT_IDLE;
       pre      <= 1'b0;
+      single   <= 1'b0;
       it_comp  <= '0;
       it_res   <= '0;
       it_layer <= '0;
@@ -180,12 +185,17 @@ module hd_t2_iter
       pos_y    <= '0;
     end else if (start_pre || start_pkt) begin
       pre      <= start_pre;
+      single   <= start_pkt && one_layer;
       it_comp  <= '0;
       it_res   <= '0;
-      it_layer <= '0;
+      it_layer <= (start_pkt && one_layer) ? 5'(walk_layer) : '0;
       pos_x    <= job.tx0;
       pos_y    <= job.ty0;
-      state    <= start_pre ? IT_PRE_RES : (positional ? IT_POS_CHECK : IT_PKT_RES);
+      state    <= start_pre ? IT_PRE_RES : IT_PKT_RES;
+      if (start_pkt && (one_layer || !DRY) &&
+          (job.prog inside {PROG_RPCL, PROG_PCRL, PROG_CPRL})) begin
+        state <= IT_POS_CHECK;
+      end
     end else begin
       case (state)
         IT_READY: begin
@@ -247,7 +257,7 @@ module hd_t2_iter
         // layers of a position follow one another
         IT_PKT_NEXT: begin
           if (positional) begin
-            if (it_layer + 1'b1 == job.layers) begin
+            if (single || it_layer + 1'b1 == job.layers) begin
               state <= IT_POS_NEXT;
             end else begin
               it_layer <= it_layer + 1'b1;
@@ -274,7 +284,12 @@ module hd_t2_iter
             it_comp <= it_comp + 1'b1;
           end else begin
             it_comp <= '0;
-            if (layer_major) begin
+            if (single) begin
+              if (it_res == res_max) begin
+                state <= IT_DONE;
+              end
+              it_res <= it_res + 1'b1;
+            end else if (layer_major) begin
               if (it_res == res_max) begin
                 it_res <= '0;
                 if (it_layer + 1'b1 == job.layers) begin
@@ -316,7 +331,7 @@ module hd_t2_iter
 
         IT_POS_INDEX: begin
           it_prec  <= it_prec + PREC_W'(it_px - res.x0);
-          it_layer <= '0;
+          it_layer <= single ? 5'(walk_layer) : '0;
           state    <= IT_READY;
         end
 

@@ -31,7 +31,7 @@ module hd_t2_pack
 );
 
   localparam int unsigned JOIN_W = PACK_W + 16;
-  localparam int unsigned BYTES_STEP = 10;
+  localparam int unsigned BYTES_STEP = 8;
   localparam int unsigned TAKE_W = $clog2(PACK_W + 1);
 
   // ---------------------------------------------------------------------------
@@ -50,15 +50,19 @@ module hd_t2_pack
   logic                            p_take;
   logic           [    TAKE_W-1:0] take;
   logic           [    PACK_W-1:0] chunk;
+  logic           [BEAT_LEN_W-1:0] next_left;
 
-  assign take   = (p_left > BEAT_LEN_W'(PACK_W)) ? TAKE_W'(PACK_W) : TAKE_W'(p_left);
-  assign chunk  = p_bits[BEAT_W-1-:PACK_W];
-  assign p_more = p_valid && (p_left > BEAT_LEN_W'(PACK_W));
+  // The bits taken in a clock and the flag of a longer beat are registered
+  // with p_left, because they head the byte chain below.
+  assign next_left = p_left - BEAT_LEN_W'(PACK_W);
+  assign chunk     = p_bits[BEAT_W-1-:PACK_W];
 
   logic [           7:0]      acc;
   logic [           3:0]      acc_bits;
   logic                       after_ff;
   logic [          31:0]      packet_bytes;
+  logic [           4:0]      step_sent;
+  logic [           4:0]      close_count;
   logic [          31:0]      packet_bits;
   logic [          31:0]      plain_bits;
 
@@ -135,11 +139,14 @@ module hd_t2_pack
   logic [           7:0] pad_byte;
   logic                  pad;
 
-  assign o_stall  = !DRY && o_valid && !out_ready;
-  assign advance  = !o_stall && !p_more;
-  assign p_take   = p_valid && (p_beat.op != COP_CLOSE);
-  assign pad      = (acc_bits != '0) || after_ff;
-  assign pad_byte = (acc_bits == '0) ? 8'h00 : 8'(acc << ((after_ff ? 4'd7 : 4'd8) - acc_bits));
+  assign o_stall     = !DRY && o_valid && !out_ready;
+  assign advance     = !o_stall && !p_more;
+  assign p_take      = p_valid && (p_beat.op != COP_CLOSE);
+  assign pad         = (acc_bits != '0) || after_ff;
+  assign pad_byte    = (acc_bits == '0) ? 8'h00 : 8'(acc << ((after_ff ? 4'd7 : 4'd8) - acc_bits));
+
+  // bytes of a closing beat, formed apart from the byte chain
+  assign close_count = (pad ? 5'd1 : 5'd0) + (p_beat.eph ? 5'd2 : 5'd0);
 
   always_comb begin
     emit_data  = '0;
@@ -174,6 +181,9 @@ module hd_t2_pack
       p_beat       <= '0;
       p_bits       <= '0;
       p_left       <= '0;
+      take         <= '0;
+      p_more       <= 1'b0;
+      step_sent    <= '0;
       acc          <= '0;
       acc_bits     <= '0;
       after_ff     <= 1'b0;
@@ -202,26 +212,34 @@ module hd_t2_pack
           after_ff <= 1'b0;
           done <= 1'b1;
           done_packet <= p_beat.packet;
-          done_bytes <= packet_bytes + 32'(emit_count);
+          done_bytes <= packet_bytes + 32'(step_sent) + 32'(close_count);
           done_plain   <= ((packet_bits + 32'd7) >> 3) + (p_beat.sop ? 32'd6 : 32'd0) +
                           (p_beat.eph ? 32'd2 : 32'd0);
           packet_bytes <= '0;
+          step_sent <= '0;
         end else begin
+          // A step's byte count is added one step later, to keep the adder
+          // off the end of the byte chain.
           acc          <= rest;
           acc_bits     <= rest_bits;
           after_ff     <= rest_ff;
-          packet_bytes <= ((p_beat.op == COP_OPEN) ? 32'd0 : packet_bytes) + 32'(emit_count);
+          packet_bytes <= (p_beat.op == COP_OPEN) ? 32'd0 : packet_bytes + 32'(step_sent);
+          step_sent    <= emit_count;
         end
       end
 
       if (p_more && !o_stall) begin
         p_bits <= p_bits << PACK_W;
-        p_left <= p_left - BEAT_LEN_W'(PACK_W);
+        p_left <= next_left;
+        take   <= (next_left > BEAT_LEN_W'(PACK_W)) ? TAKE_W'(PACK_W) : TAKE_W'(next_left);
+        p_more <= next_left > BEAT_LEN_W'(PACK_W);
       end else if (advance) begin
         p_valid <= in_valid;
         p_beat  <= in_beat;
         p_bits  <= in_bits << (BEAT_W - int'(in_len));
         p_left  <= in_len;
+        take    <= (in_len > BEAT_LEN_W'(PACK_W)) ? TAKE_W'(PACK_W) : TAKE_W'(in_len);
+        p_more  <= in_valid && (in_len > BEAT_LEN_W'(PACK_W));
         if (in_valid) begin
           packet_bits <= plain_bits;
         end

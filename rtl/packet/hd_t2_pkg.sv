@@ -69,7 +69,7 @@ package hd_t2_pkg;
   localparam int unsigned SEGS_BEAT = 4;
   localparam int unsigned SEG_W = $clog2(SEGS_BEAT + 1);
   localparam int unsigned TRIAL_W = 18;
-  localparam int unsigned PACK_W = 64;
+  localparam int unsigned PACK_W = 48;
 
   typedef enum logic [2:0] {
     COP_CLEAR,
@@ -169,6 +169,7 @@ package hd_t2_pkg;
     logic [PASS_W-1:0]  new_passes;
     logic [LEN_W-1:0]   done_length;
     logic [LEN_W-1:0]   new_length;
+    logic               filled;
   } hd_blk_state_t;
 
   // Pass-count codeword, left to right in the low bits

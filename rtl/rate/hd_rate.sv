@@ -1,11 +1,12 @@
 // =============================================================================
 // hd_rate.sv
-// Rate stage: layer thresholds by bisection over exact dry runs
+// Rate stage: layer thresholds and fill choices by exact dry runs
 // =============================================================================
 
 module hd_rate
   import hd_pkg::*;
   import hd_t2_pkg::*;
+  import hd_rate_pkg::*;
 (
     input logic               clk,
     input logic               rst_n,
@@ -16,68 +17,35 @@ module hd_rate
           hd_done_if.unit     done
 );
 
-  localparam int unsigned ITERATIONS = 16;
-  localparam int unsigned THRESH_W = SLOPE_W + 1;
   localparam int unsigned LAYER_W = $clog2(LAYERS_MAX);
-  localparam int unsigned CHECK_W = $clog2(LAYERS_MAX + 1);
-  localparam logic [THRESH_W-1:0] THRESH_NONE = THRESH_W'(1 << SLOPE_W);
-  localparam logic [THRESH_W-1:0] THRESH_FIRST = THRESH_W'(1 << (SLOPE_W - 1));
-  localparam logic [31:0] PART_MARKER_BYTES = 32'd14;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
-    ST_START,
-    ST_RUN,
-    ST_CHECK,
-    ST_DECIDE,
-    ST_COMMIT,
+    ST_LOAD,
+    ST_LAYOUT,
+    ST_ALLOCATE,
+    ST_PARTS,
+    ST_RECORDS,
+    ST_OFFER,
     ST_DONE
   } state_e;
 
-  // a trial of the bisection, the run at the previous threshold, or the
-  // final run with every layer committed
-  typedef enum logic [1:0] {
-    PH_SEARCH,
-    PH_EMPTY,
-    PH_FINAL
-  } phase_e;
-
-  state_e                                   state;
-  phase_e                                   phase;
-  hd_token_t                                tok;
-  logic      [LAYERS_MAX-1:0][        31:0] budget;
-  logic                                     part_per_layer;
-  logic      [LAYERS_MAX-1:0]               budgeted;
-  logic      [LAYERS_MAX-1:0]               searched;
-  logic      [   LAYER_W-1:0]               layer;
-  logic      [  THRESH_W-1:0]               lo;
-  logic      [  THRESH_W-1:0]               hi;
-  logic      [  THRESH_W-1:0]               mid;
-  logic      [           4:0]               iteration;
-  logic                                     any_fit;
-  logic                                     impossible;
-  logic      [LAYERS_MAX-1:0]               every;
-  logic      [LAYERS_MAX-1:0][THRESH_W-1:0] threshold;
-  logic      [LAYERS_MAX-1:0]               trial_every;
-  logic      [LAYERS_MAX-1:0][THRESH_W-1:0] trial_threshold;
-  logic      [LAYERS_MAX-1:0]               start_every;
-  logic      [LAYERS_MAX-1:0][THRESH_W-1:0] start_threshold;
-  logic                                     engine_start;
-  logic                                     engine_busy;
-  logic      [    PART_W-1:0]               parts;
-  logic      [ PARTS_MAX-1:0][        31:0] part_bytes;
-  logic      [LAYERS_MAX-1:0][        31:0] layer_bytes;
-  logic      [          31:0]               total;
+  state_e                           state;
+  hd_token_t                        tok;
+  hd_job_t                          job_q;
+  hd_slot_layout_t                  layout_q;
+  logic            [LAYERS_MAX-1:0] budgeted;
+  logic            [LAYERS_MAX-1:0] searched;
+  logic                             part_per_layer;
 
   // ---------------------------------------------------------------------------
   // Budgeted layers
   // ---------------------------------------------------------------------------
 
-  // A layer is searched when it or a later layer of the tile has a budget.
-  // Later layers without a budget take every pass.
-  logic      [LAYERS_MAX-1:0]               job_budgeted;
-  logic      [LAYERS_MAX-1:0]               job_searched;
-  logic                                     job_any_budget;
+  // A layer is searched when it or a later layer has a budget. Later layers
+  // take every pass.
+  logic            [LAYERS_MAX-1:0] job_budgeted;
+  logic            [LAYERS_MAX-1:0] job_searched;
 
   always_comb begin
     for (int l = 0; l < int'(LAYERS_MAX); l++) begin
@@ -87,197 +55,586 @@ module hd_rate
     for (int l = int'(LAYERS_MAX) - 2; l >= 0; l--) begin
       job_searched[l] = job_budgeted[l] || job_searched[l+1];
     end
-    job_any_budget = job_searched[0];
   end
 
-  assign mid = THRESH_W'(({1'b0, lo} + {1'b0, hi}) >> 1);
+  assign job.ready = state == ST_IDLE;
 
   // ---------------------------------------------------------------------------
-  // Engine settings of a run
+  // Reader
   // ---------------------------------------------------------------------------
 
-  // Layers before the current one keep their committed settings, and later
-  // layers send nothing, so their packets are empty and each later budget is
-  // checked against the empty-packet bytes it must still hold.
-  always_comb begin
-    for (int l = 0; l < int'(LAYERS_MAX); l++) begin
-      if (phase == PH_FINAL || l < int'(layer)) begin
-        trial_every[l]     = every[l];
-        trial_threshold[l] = threshold[l];
-      end else if (l == int'(layer)) begin
-        trial_every[l]     = 1'b0;
-        trial_threshold[l] = (phase == PH_EMPTY) ? hi : mid;
-      end else begin
-        trial_every[l]     = 1'b0;
-        trial_threshold[l] = THRESH_NONE;
-      end
-    end
-  end
+  logic                  req_valid;
+  logic                  req_ready;
+  logic [    ADDR_W-1:0] req_addr;
+  logic [     LEN_W-1:0] req_bytes;
+  logic                  beat_valid;
+  logic                  beat_ready;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic [           3:0] beat_lo;
+  logic [           4:0] beat_count;
+  logic                  beat_last;
 
-  // The first run starts at the job handshake, before the budgets are held:
-  // the middle of the first layer's search, or the final run without budgets.
-  always_comb begin
-    if (state == ST_IDLE) begin
-      start_every     = job_any_budget ? '0 : '1;
-      start_threshold = '0;
-      if (job_any_budget) begin
-        for (int l = 0; l < int'(LAYERS_MAX); l++) begin
-          start_threshold[l] = (l == 0) ? THRESH_FIRST : THRESH_NONE;
-        end
-      end
-    end else begin
-      start_every     = trial_every;
-      start_threshold = trial_threshold;
-    end
-  end
-
-  assign job.ready    = state == ST_IDLE;
-  assign engine_start = (job.valid && job.ready) || (state == ST_START);
+  hd_t2_fetch u_fetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_addr (req_addr),
+      .req_bytes(req_bytes),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data (beat_data),
+      .out_lo   (beat_lo),
+      .out_count(beat_count),
+      .out_last (beat_last),
+      .axi      (axi)
+  );
 
   // ---------------------------------------------------------------------------
-  // Budget check of a run
+  // Pass tables into the block records and the pass cache
   // ---------------------------------------------------------------------------
 
-  // Cumulative bytes are added one layer a clock and compared a clock later.
-  // Each tile-part adds its SOT and SOD markers, all of them at the start
-  // unless the tile-parts are the layers themselves.
-  logic [CHECK_W-1:0] check_k;
-  logic [       31:0] cumulative;
-  logic [       31:0] check_budget;
-  logic               check_enable;
-  logic               fits;
+  logic                     load_start;
+  logic                     load_busy;
+  logic                     streamed;
+  logic                     streamed_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  CACHE_W:0]       total_passes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     info_valid;
+  logic [BLOCK_W-1:0]       info_k;
+  logic [ PASS_W-1:0]       info_passes;
+  logic [PLANE_W-1:0]       info_zero_planes;
+  logic [  CACHE_W:0]       info_base;
+  logic [        1:0]       cache_wr_en;
+  logic [CACHE_W-1:0]       cache_wr_index;
+  logic [        1:0][63:0] cache_wr_data;
+  logic                     count_rd_en;
+  logic [BLOCK_W-1:0]       count_rd_k;
+  logic [ PASS_W-1:0]       count_rd_passes;
+  logic                     load_req_valid;
+  logic [ ADDR_W-1:0]       load_req_addr;
+  logic [  LEN_W-1:0]       load_req_bytes;
+  logic                     load_beat_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      check_k      <= '0;
-      cumulative   <= '0;
-      check_budget <= '0;
-      check_enable <= 1'b0;
-      fits         <= 1'b0;
-    end else if (state == ST_RUN) begin
-      check_k      <= '0;
-      cumulative   <= part_per_layer ? '0 : (32'(parts) << 4) - (32'(parts) << 1);
-      check_enable <= 1'b0;
-      fits         <= 1'b1;
-    end else if (state == ST_CHECK) begin
-      if (check_enable && cumulative > check_budget) begin
-        fits <= 1'b0;
-      end
-      if (check_k != CHECK_W'(LAYERS_MAX)) begin
-        cumulative   <= cumulative + layer_bytes[check_k[LAYER_W-1:0]] +
-                        (part_per_layer ? PART_MARKER_BYTES : '0);
-        check_budget <= budget[check_k[LAYER_W-1:0]];
-        check_enable <= budgeted[check_k[LAYER_W-1:0]] && (check_k[LAYER_W-1:0] >= layer);
-        check_k <= check_k + 1'b1;
-      end else begin
-        check_enable <= 1'b0;
-      end
-    end
-  end
+  hd_rate_load #(
+      .ENTRIES(CACHE_ENTRIES)
+  ) u_load (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .start           (load_start),
+      .layout          (layout_q),
+      .busy            (load_busy),
+      .streamed        (streamed),
+      .total_passes    (total_passes),
+      .info_valid      (info_valid),
+      .info_k          (info_k),
+      .info_passes     (info_passes),
+      .info_zero_planes(info_zero_planes),
+      .info_base       (info_base),
+      .cache_wr_en     (cache_wr_en),
+      .cache_wr_index  (cache_wr_index),
+      .cache_wr_data   (cache_wr_data),
+      .count_rd_en     (count_rd_en),
+      .count_rd_k      (count_rd_k),
+      .count_rd_passes (count_rd_passes),
+      .req_valid       (load_req_valid),
+      .req_ready       (req_ready && load_busy),
+      .req_addr        (load_req_addr),
+      .req_bytes       (load_req_bytes),
+      .beat_valid      (beat_valid && load_busy),
+      .beat_ready      (load_beat_ready),
+      .beat_data       (beat_data),
+      .beat_count      (beat_count)
+  );
+
+  // pass counts of the block records, kept apart for the entry requests
+  hd_ram_2p #(
+      .WIDTH(PASS_W),
+      .DEPTH(BLOCKS_MAX)
+  ) u_counts (
+      .clk    (clk),
+      .rd_en  (count_rd_en),
+      .rd_addr(count_rd_k),
+      .rd_data(count_rd_passes),
+      .wr_en  (info_valid),
+      .wr_addr(info_k),
+      .wr_data(info_passes),
+      .wr_mask('1)
+  );
+
+  logic                     cache_rd_en;
+  logic [CACHE_W-1:0]       cache_rd_index;
+  logic [        3:0][63:0] cache_rd_data;
+
+  hd_rate_cache #(
+      .ENTRIES(CACHE_ENTRIES)
+  ) u_cache (
+      .clk     (clk),
+      .wr_en   (cache_wr_en),
+      .wr_index(cache_wr_index),
+      .wr_data (cache_wr_data),
+      .rd_en   (cache_rd_en),
+      .rd_index(cache_rd_index),
+      .rd_data (cache_rd_data)
+  );
 
   // ---------------------------------------------------------------------------
-  // Layer sequence
+  // Packet walk, contributions and header coder
   // ---------------------------------------------------------------------------
 
-  logic last_search;
-  logic next_searched;
+  hd_t2_walk_if walk_bus ();
+  hd_t2_contrib_if contrib_bus ();
+  hd_t2_hdr_if hdr_bus ();
 
-  assign last_search   = iteration == 5'(ITERATIONS - 1);
-  assign next_searched = (int'(layer) < int'(LAYERS_MAX) - 1) && searched[layer+1'b1];
+  logic              walk_go;
+  logic              sweep_go;
+  logic              walk_started;
+  logic              walk_tile;
+  logic              walk_busy;
+  logic [       3:0] walk_layer;
+
+  logic              packet_nonempty;
+  logic [       4:0] walk_packet_layer;
+  logic [PART_W-1:0] walk_packet_bin;
+  logic [      15:0] walk_packet;
+
+  hd_rate_walk u_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .job         (job_q),
+      .tile_start  (walk_tile),
+      .layer_start (sweep_go),
+      .layer       (walk_layer),
+      .busy        (walk_busy),
+      .nonempty    (packet_nonempty),
+      .walk        (walk_bus),
+      .packet_layer(walk_packet_layer),
+      .packet_bin  (walk_packet_bin),
+      .packet      (walk_packet)
+  );
+
+  hd_rate_sweep_e                      sweep;
+  logic                                commit;
+  logic           [THRESH_W-1:0]       sweep_threshold;
+  logic           [   BLOCK_W:0]       fill_from;
+  logic           [   LEN_W-1:0]       cut_count;
+  logic           [         1:0]       role_hi;
+  logic           [         1:0]       role_lo;
+  logic           [         1:0]       role_trial;
+  logic                                fill_found;
+  logic           [   BLOCK_W:0]       fill_ordinal;
+  logic           [ BLOCK_W-1:0]       fill_block;
+  logic           [   LEN_W-1:0]       fill_start;
+  logic           [   LEN_W-1:0]       fill_room;
+  logic                                fill_term;
+  logic                                fill_mark;
+  logic           [ BLOCK_W-1:0]       fill_mark_block;
+  logic                                record_valid;
+  logic           [ BLOCK_W-1:0]       record_block;
+  logic           [  PASS_W-1:0]       record_passes;
+  logic           [   LEN_W-1:0]       record_bytes;
+  logic                                packet_valid;
+  logic           [  PART_W-1:0]       packet_bin;
+  logic           [        31:0]       packet_body;
+  logic                                prepare;
+  logic                                prepare_busy;
+  logic                                source_busy;
+  logic                                stream_req_valid;
+  logic                                stream_req_ready;
+  logic           [ BLOCK_W-1:0]       stream_req_block;
+  logic           [  PASS_W-1:0]       stream_req_first;
+  logic           [    PASS_W:0]       stream_req_entries;
+  logic                                stream_idle;
+  logic                                stream_group_valid;
+  logic           [         3:0][63:0] stream_group;
+  logic                                stream_take;
+  logic                                stream_abort;
+  logic                                stream_beat_ready;
+  logic                                stream_beat_valid;
+
+  hd_rate_source u_source (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .sweep             (sweep),
+      .commit            (commit),
+      .threshold         (sweep_threshold),
+      .fill_from         (fill_from),
+      .cut_count         (cut_count),
+      .role_hi           (role_hi),
+      .role_lo           (role_lo),
+      .role_trial        (role_trial),
+      .sop               (job_q.sop),
+      .eph               (job_q.eph),
+      .walk_start        (walk_go),
+      .nonempty          (packet_nonempty),
+      .busy              (source_busy),
+      .fill_found        (fill_found),
+      .fill_ordinal      (fill_ordinal),
+      .fill_block        (fill_block),
+      .fill_start        (fill_start),
+      .fill_room         (fill_room),
+      .fill_term         (fill_term),
+      .fill_mark         (fill_mark),
+      .fill_mark_block   (fill_mark_block),
+      .layer             (walk_layer),
+      .record_valid      (record_valid),
+      .record_block      (record_block),
+      .record_passes     (record_passes),
+      .record_bytes      (record_bytes),
+      .packet_valid      (packet_valid),
+      .packet_bin        (packet_bin),
+      .packet_body       (packet_body),
+      .info_valid        (info_valid),
+      .info_k            (info_k),
+      .info_passes       (info_passes),
+      .info_zero_planes  (info_zero_planes),
+      .info_base         (info_base),
+      .prepare           (prepare),
+      .blocks            (layout_q.blocks),
+      .prepare_busy      (prepare_busy),
+      .streamed          (streamed_q),
+      .cache_rd_en       (cache_rd_en),
+      .cache_rd_index    (cache_rd_index),
+      .cache_rd_data     (cache_rd_data),
+      .stream_req_valid  (stream_req_valid),
+      .stream_req_ready  (stream_req_ready),
+      .stream_req_block  (stream_req_block),
+      .stream_req_first  (stream_req_first),
+      .stream_req_entries(stream_req_entries),
+      .stream_idle       (stream_idle),
+      .stream_group_valid(stream_group_valid),
+      .stream_group      (stream_group),
+      .stream_take       (stream_take),
+      .stream_abort      (stream_abort),
+      .walk              (walk_bus),
+      .walk_layer        (walk_packet_layer),
+      .walk_bin          (walk_packet_bin),
+      .walk_packet       (walk_packet),
+      .contrib           (contrib_bus)
+  );
+
+  hd_t2_coder #(
+      .DRY  (1'b1),
+      .TRIAL(1'b1)
+  ) u_coder (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .in   (contrib_bus),
+      .out  (hdr_bus)
+  );
+
+  assign hdr_bus.ready = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Sweep totals
+  // ---------------------------------------------------------------------------
+
+  logic                       sweep_done;
+  logic [         31:0]       sweep_bytes;
+  logic [         31:0]       sweep_plain;
+  logic [         15:0]       sweep_packets;
+  logic [          4:0]       sweep_parts;
+  logic [PARTS_MAX-1:0]       committed_bins;
+  logic [PARTS_MAX-1:0][31:0] bin_bytes;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       sweep_running;
+  logic                       packet_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hd_rate_tally u_tally (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .tile_start    (state == ST_LOAD),
+      .sweep_go      (sweep_go),
+      .commit        (commit),
+      .walk_busy     (walk_busy),
+      .source_busy   (source_busy),
+      .packet_valid  (packet_valid),
+      .packet_bin    (packet_bin),
+      .packet_body   (packet_body),
+      .packet_room   (packet_room),
+      .header_done   (hdr_bus.done),
+      .header_bytes  (hdr_bus.bytes),
+      .header_plain  (hdr_bus.plain),
+      .coder_idle    (hdr_bus.idle),
+      .running       (sweep_running),
+      .done          (sweep_done),
+      .bytes         (sweep_bytes),
+      .plain         (sweep_plain),
+      .packets       (sweep_packets),
+      .parts         (sweep_parts),
+      .committed_bins(committed_bins),
+      .bin_bytes     (bin_bytes)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Layer sequencer
+  // ---------------------------------------------------------------------------
+
+  logic                                ctrl_start;
+  logic                                ctrl_busy;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                searching;
+  logic [  THRESH_W-1:0]               search_lo;
+  logic [  THRESH_W-1:0]               search_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                impossible;
+  logic [LAYERS_MAX-1:0][THRESH_W-1:0] threshold;
+  logic [          31:0]               packet_total;
+  logic                                byte_req;
+  logic [   BLOCK_W-1:0]               byte_block;
+  logic [     LEN_W-1:0]               byte_offset;
+  logic                                byte_valid;
+  logic [           7:0]               byte_value;
+  logic [     BLOCK_W:0]               records_free;
+
+  hd_rate_ctrl u_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .start          (ctrl_start),
+      .layers         (job_q.layers),
+      .budget         (job_q.budget),
+      .searched       (searched),
+      .budgeted       (budgeted),
+      .sop            (job_q.sop),
+      .eph            (job_q.eph),
+      .part_per_layer (part_per_layer),
+      .busy           (ctrl_busy),
+      .searching      (searching),
+      .search_lo      (search_lo),
+      .search_hi      (search_hi),
+      .impossible     (impossible),
+      .threshold      (threshold),
+      .packet_total   (packet_total),
+      .prepare        (prepare),
+      .prepare_busy   (prepare_busy),
+      .sweep_go       (sweep_go),
+      .sweep          (sweep),
+      .commit         (commit),
+      .layer          (walk_layer),
+      .sweep_threshold(sweep_threshold),
+      .fill_from      (fill_from),
+      .cut_count      (cut_count),
+      .role_hi        (role_hi),
+      .role_lo        (role_lo),
+      .role_trial     (role_trial),
+      .sweep_done     (sweep_done),
+      .sweep_bytes    (sweep_bytes),
+      .sweep_unstuffed(sweep_plain),
+      .sweep_packets  (sweep_packets),
+      .sweep_parts    (sweep_parts),
+      .fill_found     (fill_found),
+      .fill_ordinal   (fill_ordinal),
+      .fill_block     (fill_block),
+      .fill_start     (fill_start),
+      .fill_room      (fill_room),
+      .fill_term      (fill_term),
+      .byte_req       (byte_req),
+      .byte_block     (byte_block),
+      .byte_offset    (byte_offset),
+      .byte_valid     (byte_valid),
+      .byte_value     (byte_value),
+      .records_free   (records_free),
+      .fill_mark      (fill_mark),
+      .fill_mark_block(fill_mark_block)
+  );
+
+  assign walk_tile = state == ST_LAYOUT && !walk_busy && !walk_started;
+  assign walk_go   = sweep_go || walk_tile;
+
+  // ---------------------------------------------------------------------------
+  // Pass entries from DRAM
+  // ---------------------------------------------------------------------------
+
+  hd_rate_stream u_stream (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .start      (stream_req_valid && stream_req_ready),
+      .entries    (stream_req_entries),
+      .abort      (stream_abort),
+      .idle       (stream_idle),
+      .beat_valid (stream_beat_valid),
+      .beat_ready (stream_beat_ready),
+      .beat_data  (beat_data),
+      .beat_lo    (beat_lo),
+      .beat_count (beat_count),
+      .beat_last  (beat_last),
+      .group_valid(stream_group_valid),
+      .group      (stream_group),
+      .group_take (stream_take)
+  );
+
+  hd_rate_port u_port (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .layout            (layout_q),
+      .load_busy         (load_busy),
+      .load_req_valid    (load_req_valid),
+      .load_req_addr     (load_req_addr),
+      .load_req_bytes    (load_req_bytes),
+      .load_beat_ready   (load_beat_ready),
+      .stream_req_valid  (stream_req_valid),
+      .stream_req_ready  (stream_req_ready),
+      .stream_req_block  (stream_req_block),
+      .stream_req_first  (stream_req_first),
+      .stream_req_entries(stream_req_entries),
+      .stream_idle       (stream_idle),
+      .stream_beat_ready (stream_beat_ready),
+      .stream_beat_valid (stream_beat_valid),
+      .byte_req          (byte_req),
+      .byte_block        (byte_block),
+      .byte_offset       (byte_offset),
+      .byte_valid        (byte_valid),
+      .byte_value        (byte_value),
+      .req_valid         (req_valid),
+      .req_ready         (req_ready),
+      .req_addr          (req_addr),
+      .req_bytes         (req_bytes),
+      .beat_valid        (beat_valid),
+      .beat_ready        (beat_ready),
+      .beat_data         (beat_data),
+      .beat_lo           (beat_lo)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fill records
+  // ---------------------------------------------------------------------------
+
+  logic records_drained;
+
+  hd_rate_records u_records (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .clear      (state == ST_IDLE),
+      .write      (record_valid),
+      .layer      (walk_layer),
+      .block      (record_block),
+      .passes     (record_passes),
+      .bytes      (record_bytes),
+      .free       (records_free),
+      .offer      (state == ST_RECORDS),
+      .drained    (records_drained),
+      .fill_valid (alloc.fill_valid),
+      .fill_ready (alloc.fill_ready),
+      .fill_layer (alloc.fill_layer),
+      .fill_block (alloc.fill_block),
+      .fill_passes(alloc.fill_passes),
+      .fill_bytes (alloc.fill_bytes)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tile-parts
+  // ---------------------------------------------------------------------------
+
+  logic [   PART_W-1:0]       parts;
+  logic [PARTS_MAX-1:0][31:0] part_bytes;
+  logic [   PART_W-1:0]       bin_scan;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  logic                       load_seen;
+  logic                       walk_seen;
+
+  assign load_start = state == ST_LOAD && !load_seen;
+  assign ctrl_start = state == ST_LAYOUT && walk_seen && !walk_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state          <= ST_IDLE;
-      phase          <= PH_FINAL;
       tok            <= '0;
-      budget         <= '0;
-      part_per_layer <= 1'b0;
+      job_q          <= '0;
+      layout_q       <= '0;
       budgeted       <= '0;
       searched       <= '0;
-      layer          <= '0;
-      lo             <= '0;
-      hi             <= '0;
-      iteration      <= '0;
-      any_fit        <= 1'b0;
-      impossible     <= 1'b0;
-      every          <= '0;
-      threshold      <= '0;
+      part_per_layer <= 1'b0;
+      walk_started   <= 1'b0;
+      load_seen      <= 1'b0;
+      walk_seen      <= 1'b0;
+      streamed_q     <= 1'b0;
+      parts          <= '0;
+      part_bytes     <= '0;
+      bin_scan       <= '0;
     end else begin
       case (state)
         ST_IDLE: begin
           if (job.valid) begin
             tok            <= job.tok;
-            budget         <= job.job.budget;
-            part_per_layer <= job.job.tp_split && (job.job.prog == PROG_LRCP);
+            job_q          <= job.job;
+            layout_q       <= job.layout;
             budgeted       <= job_budgeted;
             searched       <= job_searched;
-            layer          <= '0;
-            lo             <= '0;
-            hi             <= THRESH_NONE;
-            iteration      <= '0;
-            any_fit        <= 1'b0;
-            impossible     <= 1'b0;
-            every          <= ~job_searched;
-            threshold      <= '0;
-            phase          <= job_any_budget ? PH_SEARCH : PH_FINAL;
-            state          <= ST_RUN;
+            part_per_layer <= job.job.tp_split && (job.job.prog == PROG_LRCP);
+            walk_started   <= 1'b0;
+            load_seen      <= 1'b0;
+            walk_seen      <= 1'b0;
+            state          <= ST_LOAD;
           end
         end
 
-        ST_START: begin
-          state <= ST_RUN;
-        end
-
-        ST_RUN: begin
-          if (!engine_busy) begin
-            state <= (phase == PH_FINAL) ? ST_COMMIT : ST_CHECK;
+        ST_LOAD: begin
+          load_seen <= 1'b1;
+          if (!load_busy && load_seen) begin
+            streamed_q <= streamed;
+            state <= ST_LAYOUT;
           end
         end
 
-        ST_CHECK: begin
-          if (check_k == CHECK_W'(LAYERS_MAX) && !check_enable) begin
-            state <= ST_DECIDE;
+        // tag-tree clear and zero bit-planes of the tile
+        ST_LAYOUT: begin
+          if (walk_go) begin
+            walk_started <= 1'b1;
+          end
+          if (walk_busy) begin
+            walk_seen <= 1'b1;
+          end
+          if (ctrl_start) begin
+            state <= ST_ALLOCATE;
           end
         end
 
-        ST_DECIDE: begin
-          state <= ST_START;
-          if (phase == PH_SEARCH) begin
-            if (fits) begin
-              hi      <= mid;
-              any_fit <= 1'b1;
-            end else begin
-              lo <= mid;
-            end
-            iteration <= iteration + 1'b1;
-          end
-          if (phase == PH_EMPTY && !fits) begin
-            impossible <= 1'b1;
-          end
-
-          // T_l is the upper bound once the search ends. Without any trial
-          // that fits, the layer's previous threshold is run once to see
-          // whether the budget can hold even no new contribution.
-          if ((phase == PH_SEARCH && last_search) || phase == PH_EMPTY) begin
-            if (phase == PH_SEARCH && !fits && !any_fit) begin
-              phase <= PH_EMPTY;
-            end else begin
-              threshold[layer] <= (phase == PH_SEARCH && fits) ? mid : hi;
-              iteration        <= '0;
-              any_fit          <= 1'b0;
-              lo               <= '0;
-              if (next_searched) begin
-                layer <= layer + 1'b1;
-                hi    <= (phase == PH_SEARCH && fits) ? mid : hi;
-                phase <= PH_SEARCH;
-              end else begin
-                phase <= PH_FINAL;
-              end
-            end
+        ST_ALLOCATE: begin
+          if (!ctrl_busy) begin
+            parts      <= '0;
+            part_bytes <= '0;
+            bin_scan   <= '0;
+            state      <= ST_PARTS;
           end
         end
 
-        ST_COMMIT: begin
+        // used bins in order become the tile-parts
+        ST_PARTS: begin
+          if (committed_bins[bin_scan[LAYER_W-1:0]]) begin
+            part_bytes[parts[LAYER_W-1:0]] <= bin_bytes[bin_scan[LAYER_W-1:0]];
+            parts                          <= parts + 1'b1;
+          end
+          bin_scan <= bin_scan + 1'b1;
+          if (bin_scan == PART_W'(PARTS_MAX - 1)) begin
+            state <= ST_RECORDS;
+          end
+        end
+
+        ST_RECORDS: begin
+          if (records_drained) begin
+            state <= ST_OFFER;
+          end
+        end
+
+        ST_OFFER: begin
           if (alloc.ready) begin
             state <= ST_DONE;
           end
@@ -295,79 +652,28 @@ module hd_rate
   end
 
   // ---------------------------------------------------------------------------
-  // Dry run
-  // ---------------------------------------------------------------------------
-
-  // the dry run counts bytes and streams none
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  dry_valid;
-  logic [AXI_DATA_W-1:0] dry_data;
-  logic [           4:0] dry_count;
-  logic                  dry_part_start;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  hd_t2_engine #(
-      .DRY(1'b1)
-  ) u_engine (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .start         (engine_start),
-      .rerun         (state == ST_START),
-      .job           (job.job),
-      .layout        (job.layout),
-      .every_pass    (start_every),
-      .threshold     (start_threshold),
-      .busy          (engine_busy),
-      .parts         (parts),
-      .part_bytes    (part_bytes),
-      .layer_bytes   (layer_bytes),
-      .out_valid     (dry_valid),
-      .out_ready     (1'b1),
-      .out_data      (dry_data),
-      .out_count     (dry_count),
-      .out_part_start(dry_part_start),
-      .axi           (axi)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Commit and completion
+  // Allocation and completion
   // ---------------------------------------------------------------------------
 
   logic [7:0] flags;
 
   always_comb begin
-    total = '0;
-    for (int p = 0; p < int'(PARTS_MAX); p++) begin
-      total = total + part_bytes[p];
-    end
     flags                         = '0;
     flags[FLAG_BUDGET_IMPOSSIBLE] = impossible;
   end
 
-  assign alloc.valid       = state == ST_COMMIT;
+  assign alloc.valid       = state == ST_OFFER;
   assign alloc.tok         = tok;
-  assign alloc.every_pass  = every;
+  assign alloc.every_pass  = ~searched;
   assign alloc.threshold   = threshold;
   assign alloc.parts       = parts;
   assign alloc.part_bytes  = part_bytes;
   assign alloc.flags       = flags;
-  assign alloc.fill_valid  = 1'b0;
-
-  // no fill records yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic fill_ready_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign fill_ready_unused = alloc.fill_ready;
-  assign alloc.fill_layer  = '0;
-  assign alloc.fill_block  = '0;
-  assign alloc.fill_passes = '0;
-  assign alloc.fill_bytes  = '0;
 
   assign done.valid        = state == ST_DONE;
   assign done.tok          = tok;
   assign done.result.code  = RES_OK;
   assign done.result.flags = flags;
-  assign done.result.bytes = total;
+  assign done.result.bytes = packet_total;
 
 endmodule

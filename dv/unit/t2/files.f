@@ -1,6 +1,7 @@
 rtl/pkg/hd_pkg.sv
 rtl/pkg/hd_geom_pkg.sv
 rtl/packet/hd_t2_pkg.sv
+rtl/rate/hd_rate_pkg.sv
 rtl/if/hd_job_if.sv
 rtl/if/hd_done_if.sv
 rtl/if/hd_axi_rd_if.sv
@@ -19,9 +20,24 @@ rtl/packet/hd_t2_coder.sv
 rtl/packet/hd_t2_geom.sv
 rtl/packet/hd_t2_iter.sv
 rtl/packet/hd_t2_walk.sv
+rtl/packet/hd_t2_fill.sv
+rtl/packet/hd_t2_parts.sv
+rtl/packet/hd_t2_order.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv
 rtl/packet/hd_t2.sv
+rtl/rate/hd_rate_cache.sv
+rtl/rate/hd_rate_load.sv
+rtl/rate/hd_rate_stream.sv
+rtl/rate/hd_rate_step.sv
+rtl/rate/hd_rate_walk.sv
+rtl/rate/hd_rate_tally.sv
+rtl/rate/hd_rate_records.sv
+rtl/rate/hd_rate_port.sv
+rtl/rate/hd_rate_slots.sv
+rtl/rate/hd_rate_reader.sv
+rtl/rate/hd_rate_source.sv
+rtl/rate/hd_rate_ctrl.sv
 rtl/rate/hd_rate.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv

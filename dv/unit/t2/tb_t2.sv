@@ -139,6 +139,11 @@ module tb_t2;
   hd_token_t              tb_tok;
   logic      [ 4:0]       tb_parts;
   logic      [15:0][31:0] tb_part_bytes;
+  logic                   tb_fill_valid;
+  logic      [ 3:0]       tb_fill_layer;
+  logic      [11:0]       tb_fill_block;
+  logic      [ 7:0]       tb_fill_passes;
+  logic      [23:0]       tb_fill_bytes;
 
   assign alloc_t2.valid      = chain ? alloc_rate.valid : tb_alloc_valid;
   assign alloc_t2.tok        = chain ? alloc_rate.tok : tb_tok;
@@ -148,11 +153,11 @@ module tb_t2;
   assign alloc_t2.part_bytes = chain ? alloc_rate.part_bytes : tb_part_bytes;
   assign alloc_t2.flags      = chain ? alloc_rate.flags : '0;
   assign alloc_rate.ready    = chain ? alloc_t2.ready : 1'b0;
-  assign alloc_t2.fill_valid  = chain ? alloc_rate.fill_valid : 1'b0;
-  assign alloc_t2.fill_layer  = alloc_rate.fill_layer;
-  assign alloc_t2.fill_block  = alloc_rate.fill_block;
-  assign alloc_t2.fill_passes = alloc_rate.fill_passes;
-  assign alloc_t2.fill_bytes  = alloc_rate.fill_bytes;
+  assign alloc_t2.fill_valid  = chain ? alloc_rate.fill_valid : tb_fill_valid;
+  assign alloc_t2.fill_layer  = chain ? alloc_rate.fill_layer : tb_fill_layer;
+  assign alloc_t2.fill_block  = chain ? alloc_rate.fill_block : tb_fill_block;
+  assign alloc_t2.fill_passes = chain ? alloc_rate.fill_passes : tb_fill_passes;
+  assign alloc_t2.fill_bytes  = chain ? alloc_rate.fill_bytes : tb_fill_bytes;
   assign alloc_rate.fill_ready = chain ? alloc_t2.fill_ready : 1'b1;
 
   // ---------------------------------------------------------------------------
@@ -170,7 +175,10 @@ module tb_t2;
       if (pkt.valid && pkt.ready) begin
         if (pkt.count == 0 || pkt.count > 16) fail("packet beat count out of range");
         if (pkt.part_start) got_starts.push_back(got.size());
-        for (int i = 0; i < int'(pkt.count); i++) got.push_back(pkt.data[8*i+:8]);
+        for (int i = 0; i < int'(pkt.count); i++) begin
+          got.push_back(pkt.data[8*i+:8]);
+          check_arrival();
+        end
       end
       pkt.ready      <= rnd(0, 99) >= stall_pct;
       pkt.plan_ready <= rnd(0, 99) >= stall_pct;
@@ -208,6 +216,16 @@ module tb_t2;
   int              threshold  [16];
   int unsigned     budget     [16];
   int              last_budget;
+
+  typedef struct {
+    int layer;
+    int block;
+    int passes;
+    int bytes;
+  } fill_record_t;
+
+  fill_record_t    fill_records[$];
+  int              fill_record_count;
 
   byte unsigned    want       [$];
   int              part_bytes [$];
@@ -430,6 +448,37 @@ module tb_t2;
     end
   endfunction
 
+  // For hd_t2 run alone, the model's thresholds and one record for every
+  // block whose point in a searched layer is not its threshold point, in the
+  // order of that layer's packets
+  function automatic void model_records();
+    pkt_pos_t         order[$];
+    hd_model_precinct prc;
+    hd_model_block    blk;
+    int               point;
+    for (int l = 0; l < 16; l++) begin
+      every_pass[l] = l > last_budget;
+      threshold[l]  = (l < layers) ? tile.thresholds[l] : 0;
+    end
+    tile.progression(order);
+    for (int l = 0; l <= last_budget; l++)
+    foreach (order[i]) begin
+      if (order[i].layer != l) continue;
+      prc = tile.precincts[order[i].comp][order[i].res][order[i].precinct];
+      for (int b = 0; b < prc.bands; b++)
+      foreach (prc.blocks[b][j]) begin
+        blk = tile.blocks[prc.blocks[b][j]];
+        point = (l == 0) ? 0 : blk.layer_end[l-1];
+        for (int p = 0; p < blk.passes; p++)
+        if (blk.hull[p] && blk.slope[p] >= tile.thresholds[l] && p + 1 > point) point = p + 1;
+        if (point == blk.layer_end[l] && blk.layer_bytes[l] < 0) continue;
+        fill_records.push_back('{layer: l, block: blk.index, passes: blk.layer_end[l],
+                                 bytes: blk.contribution_end(l)});
+      end
+    end
+    fill_record_count += fill_records.size();
+  endfunction
+
   // Cumulative budgets of one of five kinds, made from the lossless size
   function automatic void choose_budgets();
     longint full;
@@ -593,12 +642,14 @@ module tb_t2;
     foreach (tile.blocks[k]) make_block(tile.blocks[k]);
     place_blocks();
 
+    fill_records.delete();
     if (budgets) begin
       choose_budgets();
       for (int l = 0; l < 16; l++) job.budget[l] = budget[l];
       tile.allocate();
       budget_tiles++;
       if (tile.budget_impossible) impossible_tiles++;
+      if (!chain) model_records();
     end else if (chain) begin
       last_budget = -1;
       tile.allocate();
@@ -636,12 +687,19 @@ module tb_t2;
     bit marker[int];
     int at;
     foreach (tile.packets[i]) begin
-      if (sop) marker[packet_at[i]] = 1;
+      // Nsop may hold 0xFF, which the segment's length makes safe
+      if (sop) for (int j = 0; j < 6; j++) marker[packet_at[i]+j] = 1;
       if (eph) marker[packet_at[i]+tile.packets[i].header.size()-2] = 1;
     end
     for (int i = 0; i + 1 < got.size(); i++)
-    if (got[i] == 8'hFF && got[i+1] > 8'h8F && !marker.exists(i))
-      fail($sformatf("tile %0d byte %0d: 0xFF followed by %02x", t, i, got[i+1]));
+    if (got[i] == 8'hFF && got[i+1] > 8'h8F && !marker.exists(i)) begin
+      int packet;
+      packet = 0;
+      while (packet + 1 < packet_at.size() && packet_at[packet+1] <= i) packet++;
+      fail($sformatf("tile %0d byte %0d (packet %0d byte %0d, header %0d bytes): 0xFF followed by %02x",
+                     t, i, packet, i - packet_at[packet], tile.packets[packet].header.size(),
+                     got[i+1]));
+    end
     at = 0;
     foreach (part_bytes[p]) begin
       at += part_bytes[p];
@@ -665,6 +723,30 @@ module tb_t2;
         $display("layer %0d: budget %0d effective %0d lossless %0d threshold %0d bytes %0d", l,
                  budget[l], tile.effective_budget[l], tile.lossless_bytes[l], tile.thresholds[l],
                  tile.bytes_through(l));
+    if (verbose > 2) begin
+      foreach (fill_records[i])
+        $display("record layer %0d block %0d passes %0d bytes %0d", fill_records[i].layer,
+                 fill_records[i].block, fill_records[i].passes, fill_records[i].bytes);
+      if (verbose > 3)
+        foreach (tile.blocks[k]) begin
+          string text;
+          text = "";
+          for (int p = 0; p < tile.blocks[k].passes; p++)
+            text = {text, $sformatf(" %0d%s", tile.blocks[k].length[p],
+                                    tile.blocks[k].term[p] ? "t" : "")};
+          $display("block %0d style %0d ends %0d %0d %0d %0d:%s", k, tile.blocks[k].style,
+                   tile.blocks[k].layer_end[0], tile.blocks[k].layer_end[1],
+                   tile.blocks[k].layer_end[2], tile.blocks[k].layer_end[3], text);
+        end
+      foreach (tile.packets[i]) begin
+        $display("packet %0d: layer %0d res %0d comp %0d precinct %0d, header %0d bytes", i,
+                 tile.packets[i].layer, tile.packets[i].res, tile.packets[i].comp,
+                 tile.packets[i].precinct, tile.packets[i].header.size());
+        foreach (tile.packets[i].body_block[j])
+          $display("  block %0d: bytes %0d at %0d", tile.packets[i].body_block[j],
+                   tile.packets[i].body_length[j], tile.packets[i].body_offset[j]);
+      end
+    end
     got.delete();
     got_starts.delete();
 
@@ -677,6 +759,25 @@ module tb_t2;
       @(posedge clk);
       job_rate.valid <= 1'b0;
     end else begin
+      // records are driven at the falling edge, where fill_ready is settled
+      foreach (fill_records[i]) begin
+        while (rnd(0, 99) < stall_pct) begin
+          @(negedge clk);
+          tb_fill_valid = 1'b0;
+        end
+        @(negedge clk);
+        tb_fill_layer  = 4'(fill_records[i].layer);
+        tb_fill_block  = 12'(fill_records[i].block);
+        tb_fill_passes = 8'(fill_records[i].passes);
+        tb_fill_bytes  = 24'(fill_records[i].bytes);
+        tb_fill_valid  = 1'b1;
+        while (!alloc_t2.fill_ready) @(negedge clk);
+      end
+      if (fill_records.size() > 0) begin
+        @(negedge clk);
+        tb_fill_valid = 1'b0;
+        @(posedge clk);
+      end
       for (int l = 0; l < 16; l++) tb_every[l] <= every_pass[l];
       for (int l = 0; l < 16; l++) tb_threshold[l] <= 17'(threshold[l]);
       tb_parts <= 5'(part_bytes.size());
@@ -739,6 +840,22 @@ module tb_t2;
              cycle - began);
   endtask
 
+  // First wrong byte, reported as it arrives so that the packet is named
+  // before the checkers see the tile-part sizes
+  function automatic void check_arrival();
+    int i;
+    int packet;
+    i = got.size() - 1;
+    if (i >= want.size() || got[i] == want[i]) return;
+    packet = 0;
+    while (packet + 1 < packet_at.size() && packet_at[packet+1] <= i) packet++;
+    if (verbose > 2)
+      for (int j = packet_at[packet]; j <= i; j++)
+        $display("byte %0d: %02x, model %02x", j - packet_at[packet], got[j], want[j]);
+    fail($sformatf("packet %0d byte %0d: %02x, model %02x", packet, i - packet_at[packet], got[i],
+                   want[i]));
+  endfunction
+
   // Shapes that the directed tiles must have produced
   function automatic void check_directed();
     int h;
@@ -799,6 +916,7 @@ module tb_t2;
     job_t2.valid    <= 1'b0;
     done_rate.ready <= 1'b0;
     tb_alloc_valid  <= 1'b0;
+    tb_fill_valid   <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -842,6 +960,7 @@ module tb_t2;
     job_t2.valid = 1'b0;
     done_rate.ready = 1'b0;
     tb_alloc_valid = 1'b0;
+    tb_fill_valid = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -869,6 +988,7 @@ module tb_t2;
              stuffed_endings, late_blocks);
     $display("contributions ending inside a pass: %0d, of them in a pass that ends a segment: %0d",
              cut_passes, cut_segment_ends);
+    if (!chain) $display("fill records sent by the testbench: %0d", fill_record_count);
     if (budgets) begin
       $display("budgeted tiles: %0d, with an impossible budget: %0d", budget_tiles,
                impossible_tiles);

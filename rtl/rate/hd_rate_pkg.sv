@@ -1,0 +1,109 @@
+// =============================================================================
+// hd_rate_pkg.sv
+// Rate stage types and contribution terms
+// =============================================================================
+
+package hd_rate_pkg;
+
+  import hd_pkg::*;
+
+  localparam int unsigned CACHE_ENTRIES = 8192;
+  localparam int unsigned CACHE_W = $clog2(CACHE_ENTRIES);
+  localparam int unsigned ITERATIONS = 16;
+  localparam int unsigned THRESH_W = SLOPE_W + 1;
+  localparam int unsigned WIDTH_W = 5;
+  localparam logic [THRESH_W-1:0] THRESH_NONE = THRESH_W'(1 << SLOPE_W);
+
+  // Contribution of one block through a layer. Closed segments end at a pass
+  // with the segment bit, the open one runs from open_pass and open_byte to
+  // the contribution's end. Width is the largest length bits less
+  // floor(log2 p) of the closed segments.
+  typedef struct packed {
+    logic [PASS_W-1:0]  passes;
+    logic [LEN_W-1:0]   length;
+    logic [PASS_W-1:0]  segments;
+    logic [WIDTH_W-1:0] width;
+    logic [PASS_W-1:0]  open_pass;
+    logic [LEN_W-1:0]   open_byte;
+  } hd_rate_slot_t;
+
+  // Pass entry as stored in the pass table
+  typedef struct packed {
+    logic [15:0] zero;
+    logic [15:0] slope;
+    logic [5:0]  spare;
+    logic        hull;
+    logic        term;
+    logic [23:0] length;
+  } hd_rate_entry_t;
+
+  // Scan of a block's window
+  typedef enum logic [1:0] {
+    SCAN_THRESHOLD,
+    SCAN_NEXT_HULL,
+    SCAN_ALL
+  } hd_rate_scan_e;
+
+  // Contributions of one sweep
+  typedef enum logic [2:0] {
+    SWEEP_BASE,
+    SWEEP_THRESHOLD,
+    SWEEP_FILL_HULL,
+    SWEEP_FILL_WHOLE,
+    SWEEP_FILL_CUT,
+    SWEEP_ALL
+  } hd_rate_sweep_e;
+
+  // Block record: placement in the pass cache and the committed contribution
+  typedef struct packed {
+    logic [PASS_W-1:0]  passes;
+    logic [PLANE_W-1:0] zero_planes;
+    logic [CACHE_W:0]   base;
+    logic [PASS_W-1:0]  sent_passes;
+    logic [LEN_W-1:0]   sent_bytes;
+    logic [4:0]         lblock;
+  } hd_rate_block_t;
+
+  // Position of the leading one plus one, zero for zero
+  function automatic logic [4:0] length_bits(input logic [LEN_W-1:0] value);
+    logic [4:0] bits;
+    bits = '0;
+    for (int b = 0; b < int'(LEN_W); b++) begin
+      if (value[b]) bits = 5'(b + 1);
+    end
+    return bits;
+  endfunction
+
+  function automatic logic [2:0] pass_log2(input logic [PASS_W-1:0] value);
+    logic [2:0] position;
+    position = '0;
+    for (int b = 0; b < int'(PASS_W); b++) begin
+      if (value[b]) position = 3'(b);
+    end
+    return position;
+  endfunction
+
+  // Length bits of a segment less floor(log2 p), never below zero because
+  // Lblock starts at three
+  function automatic logic [WIDTH_W-1:0] segment_width(input logic [LEN_W-1:0] bytes,
+                                                       input logic [PASS_W-1:0] passes);
+    logic [4:0] bits;
+    logic [2:0] log2;
+    bits = length_bits(bytes);
+    log2 = pass_log2(passes);
+    return (bits > 5'(log2)) ? WIDTH_W'(bits - 5'(log2)) : '0;
+  endfunction
+
+  // Empty contribution that starts at a block's committed end
+  function automatic hd_rate_slot_t slot_empty(input logic [PASS_W-1:0] passes,
+                                               input logic [LEN_W-1:0] length);
+    hd_rate_slot_t slot;
+    slot           = '0;
+    slot.passes    = passes;
+    slot.length    = length;
+    slot.open_pass = passes;
+    slot.open_byte = length;
+    return slot;
+  endfunction
+
+endpackage

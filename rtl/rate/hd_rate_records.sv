@@ -1,0 +1,107 @@
+// =============================================================================
+// hd_rate_records.sv
+// Fill records of a tile, kept until hd_t2 takes them
+// =============================================================================
+
+module hd_rate_records
+  import hd_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               flush,
+    input  logic               clear,
+    // record of the commit sweep
+    input  logic               write,
+    input  logic [        3:0] layer,
+    input  logic [BLOCK_W-1:0] block,
+    input  logic [ PASS_W-1:0] passes,
+    input  logic [  LEN_W-1:0] bytes,
+    output logic [  BLOCK_W:0] free,
+    // offer to hd_t2
+    input  logic               offer,
+    output logic               drained,
+    output logic               fill_valid,
+    input  logic               fill_ready,
+    output logic [        3:0] fill_layer,
+    output logic [BLOCK_W-1:0] fill_block,
+    output logic [ PASS_W-1:0] fill_passes,
+    output logic [  LEN_W-1:0] fill_bytes
+);
+
+  localparam int unsigned RECORDS = BLOCKS_MAX;
+  localparam int unsigned RECORD_W = $clog2(RECORDS);
+  localparam int unsigned RECORD_BITS = 4 + BLOCK_W + PASS_W + LEN_W;
+
+  logic                   held;
+  logic [RECORD_BITS-1:0] held_record;
+  logic [     RECORD_W:0] written;
+  logic [     RECORD_W:0] offered;
+  logic                   read;
+  logic                   have;
+  logic [RECORD_BITS-1:0] record;
+
+  // A record is registered before the write, because it is decided late in
+  // the clock from the slot macros' read data.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held        <= 1'b0;
+      held_record <= '0;
+    end else begin
+      held        <= write;
+      held_record <= {layer, block, passes, bytes};
+    end
+  end
+
+  hd_ram_2p #(
+      .WIDTH(RECORD_BITS),
+      .DEPTH(RECORDS)
+  ) u_records (
+      .clk    (clk),
+      .rd_en  (read),
+      .rd_addr(offered[RECORD_W-1:0]),
+      .rd_data(record),
+      .wr_en  (held),
+      .wr_addr(written[RECORD_W-1:0]),
+      .wr_data(held_record),
+      .wr_mask('1)
+  );
+
+  assign free        = (BLOCK_W + 1)'(RECORDS) - (BLOCK_W + 1)'(written);
+  assign drained     = offered == written && !have && !held;
+
+  // ---------------------------------------------------------------------------
+  // Offer
+  // ---------------------------------------------------------------------------
+
+  // one record read ahead of the handshake
+  assign read        = offer && offered != written && (!have || fill_ready);
+
+  assign fill_valid  = offer && have;
+  assign fill_layer  = record[RECORD_BITS-1-:4];
+  assign fill_block  = record[PASS_W+LEN_W+:BLOCK_W];
+  assign fill_passes = record[LEN_W+:PASS_W];
+  assign fill_bytes  = record[LEN_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      written <= '0;
+      offered <= '0;
+      have    <= 1'b0;
+    end else begin
+      if (clear) begin
+        written <= '0;
+        offered <= '0;
+      end else if (held) begin
+        written <= written + 1'b1;
+      end
+
+      if (read) begin
+        offered <= offered + 1'b1;
+        have    <= 1'b1;
+      end else if (fill_valid && fill_ready) begin
+        have <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,195 @@
+// =============================================================================
+// hd_rate_slots.sv
+// Block records and three contribution slots a block
+// =============================================================================
+
+module hd_rate_slots
+  import hd_pkg::*;
+  import hd_rate_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         flush,
+    input  logic           [        1:0] role_hi,
+    input  logic           [        1:0] role_lo,
+    input  logic           [        1:0] role_trial,
+    // block taken by the source
+    input  logic                         read,
+    input  logic           [BLOCK_W-1:0] read_block,
+    output hd_rate_block_t               rec,
+    output hd_rate_slot_t                hi_slot,
+    output hd_rate_slot_t                lo_slot,
+    output hd_rate_slot_t                trial_slot,
+    output logic           [        4:0] filled,
+    // block records from the loader
+    input  logic                         info_valid,
+    input  logic           [BLOCK_W-1:0] info_k,
+    input  logic           [ PASS_W-1:0] info_passes,
+    input  logic           [PLANE_W-1:0] info_zero_planes,
+    input  logic           [  CACHE_W:0] info_base,
+    // every block's slots set to its committed end
+    input  logic                         prepare,
+    input  logic           [  BLOCK_W:0] blocks,
+    output logic                         prepare_busy,
+    // contribution of a marked block, and a committed one
+    input  logic                         mark_write,
+    input  logic           [BLOCK_W-1:0] mark_block,
+    input  hd_rate_slot_t                mark_slot,
+    input  logic                         sent_write,
+    input  logic           [        4:0] sent_lblock,
+    // block moved by a fill step
+    input  logic                         fill_mark,
+    input  logic           [BLOCK_W-1:0] fill_mark_block,
+    input  logic           [        3:0] layer
+);
+
+  localparam int unsigned SLOTS = 3;
+
+  logic                         rd_en;
+  logic           [BLOCK_W-1:0] rd_addr;
+  logic                         rec_wr_en;
+  logic           [BLOCK_W-1:0] rec_wr_addr;
+  hd_rate_block_t               rec_wr_data;
+  logic           [  SLOTS-1:0] slot_wr_en;
+  logic           [BLOCK_W-1:0] slot_wr_addr;
+  hd_rate_slot_t  [  SLOTS-1:0] slot_wr_data;
+  hd_rate_slot_t  [  SLOTS-1:0] slot_rd_data;
+  logic                         filled_wr_en;
+  logic           [BLOCK_W-1:0] filled_wr_addr;
+  logic           [        4:0] filled_wr_data;
+  logic           [  BLOCK_W:0] prep_k;
+  logic                         prep_reading;
+  logic                         prep_have;
+  logic           [BLOCK_W-1:0] prep_have_k;
+
+  // Records and slots are read as the source takes an operation, and also
+  // for the preparation pass.
+  assign rd_en   = read || prep_reading;
+  assign rd_addr = prep_reading ? prep_k[BLOCK_W-1:0] : read_block;
+
+  // ---------------------------------------------------------------------------
+  // Memories
+  // ---------------------------------------------------------------------------
+
+  hd_ram_2p #(
+      .WIDTH($bits(hd_rate_block_t)),
+      .DEPTH(BLOCKS_MAX)
+  ) u_records (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rec),
+      .wr_en  (rec_wr_en),
+      .wr_addr(rec_wr_addr),
+      .wr_data(rec_wr_data),
+      .wr_mask('1)
+  );
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    hd_ram_2p #(
+        .WIDTH($bits(hd_rate_slot_t)),
+        .DEPTH(BLOCKS_MAX)
+    ) u_slot (
+        .clk    (clk),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(slot_rd_data[s]),
+        .wr_en  (slot_wr_en[s]),
+        .wr_addr(slot_wr_addr),
+        .wr_data(slot_wr_data[s]),
+        .wr_mask('1)
+    );
+  end
+
+  // layer plus one of the block's last fill, cleared with the records
+  hd_ram_2p #(
+      .WIDTH(5),
+      .DEPTH(BLOCKS_MAX)
+  ) u_filled (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(filled),
+      .wr_en  (filled_wr_en),
+      .wr_addr(filled_wr_addr),
+      .wr_data(filled_wr_data),
+      .wr_mask('1)
+  );
+
+  assign filled_wr_en   = fill_mark || info_valid;
+  assign filled_wr_addr = fill_mark ? fill_mark_block : info_k;
+  assign filled_wr_data = fill_mark ? 5'(layer) + 5'd1 : '0;
+
+  assign hi_slot        = slot_rd_data[role_hi];
+  assign lo_slot        = slot_rd_data[role_lo];
+  assign trial_slot     = slot_rd_data[role_trial];
+
+  // ---------------------------------------------------------------------------
+  // Preparation between layers
+  // ---------------------------------------------------------------------------
+
+  // Every block's upper slot starts a layer empty at its committed end, and
+  // its lower slot spans all of its passes.
+  assign prepare_busy   = prep_reading || prep_have;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      prep_k       <= '0;
+      prep_reading <= 1'b0;
+      prep_have    <= 1'b0;
+      prep_have_k  <= '0;
+    end else begin
+      if (prepare) begin
+        prep_k       <= '0;
+        prep_reading <= blocks != '0;
+      end else if (prep_reading) begin
+        prep_k       <= prep_k + 1'b1;
+        prep_reading <= prep_k + 1'b1 != blocks;
+      end
+      prep_have   <= prep_reading;
+      prep_have_k <= prep_k[BLOCK_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writes
+  // ---------------------------------------------------------------------------
+
+  // A marked block leaves its contribution in the trial slot. A committed
+  // block moves its sent end and Lblock on.
+  always_comb begin
+    slot_wr_en   = '0;
+    slot_wr_addr = mark_block;
+    slot_wr_data = '0;
+    rec_wr_en    = 1'b0;
+    rec_wr_addr  = mark_block;
+    rec_wr_data  = rec;
+
+    if (prep_have) begin
+      slot_wr_addr          = prep_have_k;
+      slot_wr_en[role_hi]   = 1'b1;
+      slot_wr_en[role_lo]   = 1'b1;
+      slot_wr_data[role_hi] = slot_empty(rec.sent_passes, rec.sent_bytes);
+      slot_wr_data[role_lo] = slot_empty(rec.passes, '0);
+    end else if (mark_write) begin
+      slot_wr_en[role_trial]   = 1'b1;
+      slot_wr_data[role_trial] = mark_slot;
+    end
+
+    if (info_valid) begin
+      rec_wr_en               = 1'b1;
+      rec_wr_addr             = info_k;
+      rec_wr_data             = '0;
+      rec_wr_data.passes      = info_passes;
+      rec_wr_data.zero_planes = info_zero_planes;
+      rec_wr_data.base        = info_base;
+      rec_wr_data.lblock      = 5'd3;
+    end else if (sent_write) begin
+      rec_wr_en               = 1'b1;
+      rec_wr_data.sent_passes = trial_slot.passes;
+      rec_wr_data.sent_bytes  = trial_slot.length;
+      rec_wr_data.lblock      = sent_lblock;
+    end
+  end
+
+endmodule

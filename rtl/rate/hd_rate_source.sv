@@ -1,0 +1,679 @@
+// =============================================================================
+// hd_rate_source.sv
+// Block contributions of the rate stage's dry runs
+// =============================================================================
+
+module hd_rate_source
+  import hd_pkg::*;
+  import hd_t2_pkg::*;
+  import hd_rate_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        flush,
+    // sweep settings, steady during a walk
+    input  hd_rate_sweep_e                              sweep,
+    input  logic                                        commit,
+    input  logic                   [THRESH_W-1:0]       threshold,
+    input  logic                   [   BLOCK_W:0]       fill_from,
+    input  logic                   [   LEN_W-1:0]       cut_count,
+    input  logic                   [         1:0]       role_hi,
+    input  logic                   [         1:0]       role_lo,
+    input  logic                   [         1:0]       role_trial,
+    input  logic                                        sop,
+    input  logic                                        eph,
+    input  logic                                        walk_start,
+    output logic                                        busy,
+    output logic                                        nonempty,
+    // block chosen by a fill sweep
+    output logic                                        fill_found,
+    output logic                   [   BLOCK_W:0]       fill_ordinal,
+    output logic                   [ BLOCK_W-1:0]       fill_block,
+    output logic                   [   LEN_W-1:0]       fill_start,
+    output logic                   [   LEN_W-1:0]       fill_room,
+    output logic                                        fill_term,
+    // blocks moved by a fill step, and their records at the commit sweep
+    input  logic                                        fill_mark,
+    input  logic                   [ BLOCK_W-1:0]       fill_mark_block,
+    input  logic                   [         3:0]       layer,
+    output logic                                        record_valid,
+    output logic                   [ BLOCK_W-1:0]       record_block,
+    output logic                   [  PASS_W-1:0]       record_passes,
+    output logic                   [   LEN_W-1:0]       record_bytes,
+    // body bytes and tile-part bin of each packet, at its start
+    output logic                                        packet_valid,
+    output logic                   [  PART_W-1:0]       packet_bin,
+    output logic                   [        31:0]       packet_body,
+    // block records from the loader
+    input  logic                                        info_valid,
+    input  logic                   [ BLOCK_W-1:0]       info_k,
+    input  logic                   [  PASS_W-1:0]       info_passes,
+    input  logic                   [ PLANE_W-1:0]       info_zero_planes,
+    input  logic                   [   CACHE_W:0]       info_base,
+    // slots of every block set to the committed contributions
+    input  logic                                        prepare,
+    input  logic                   [   BLOCK_W:0]       blocks,
+    output logic                                        prepare_busy,
+    // pass cache, or pass entries from DRAM when the tile has more passes
+    input  logic                                        streamed,
+    output logic                                        cache_rd_en,
+    output logic                   [ CACHE_W-1:0]       cache_rd_index,
+    input  logic                   [         3:0][63:0] cache_rd_data,
+    output logic                                        stream_req_valid,
+    input  logic                                        stream_req_ready,
+    output logic                   [ BLOCK_W-1:0]       stream_req_block,
+    output logic                   [  PASS_W-1:0]       stream_req_first,
+    output logic                   [    PASS_W:0]       stream_req_entries,
+    input  logic                                        stream_idle,
+    input  logic                                        stream_group_valid,
+    input  logic                   [         3:0][63:0] stream_group,
+    output logic                                        stream_take,
+    output logic                                        stream_abort,
+           hd_t2_walk_if.source                         walk,
+    input  logic                   [         4:0]       walk_layer,
+    input  logic                   [  PART_W-1:0]       walk_bin,
+    input  logic                   [        15:0]       walk_packet,
+           hd_t2_contrib_if.source                      contrib
+);
+
+  localparam int unsigned PENDING = 8;
+
+  // ---------------------------------------------------------------------------
+  // Block records and contribution slots
+  // ---------------------------------------------------------------------------
+
+  logic                         accept_op;
+  logic                         cur_done;
+  hd_coder_op_e                 cur_op;
+  logic           [BLOCK_W-1:0] cur_block;
+  hd_rate_block_t               rec;
+  hd_rate_slot_t                hi_slot;
+  hd_rate_slot_t                trial_slot;
+  hd_rate_slot_t                mark_result;
+  logic           [        4:0] filled;
+  logic           [        4:0] sent_lblock;
+  logic           [ PASS_W-1:0] lo_passes;
+  logic           [ PASS_W-1:0] new_passes;
+  // the lower slot bounds the window by its pass count only
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_rate_slot_t                lo_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hd_rate_slots u_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .role_hi         (role_hi),
+      .role_lo         (role_lo),
+      .role_trial      (role_trial),
+      .read            (accept_op),
+      .read_block      (walk.block),
+      .rec             (rec),
+      .hi_slot         (hi_slot),
+      .lo_slot         (lo_slot),
+      .trial_slot      (trial_slot),
+      .filled          (filled),
+      .info_valid      (info_valid),
+      .info_k          (info_k),
+      .info_passes     (info_passes),
+      .info_zero_planes(info_zero_planes),
+      .info_base       (info_base),
+      .prepare         (prepare),
+      .blocks          (blocks),
+      .prepare_busy    (prepare_busy),
+      .mark_write      (cur_done && cur_op == COP_MARK),
+      .mark_block      (cur_block),
+      .mark_slot       (mark_result),
+      .sent_write      (cur_done && cur_op == COP_CODE && commit && new_passes != '0),
+      .sent_lblock     (sent_lblock),
+      .fill_mark       (fill_mark),
+      .fill_mark_block (fill_mark_block),
+      .layer           (layer)
+  );
+
+  assign lo_passes = lo_slot.passes;
+
+  // ---------------------------------------------------------------------------
+  // Group reader
+  // ---------------------------------------------------------------------------
+
+  logic                     reader_start;
+  logic [CACHE_W-1:0]       reader_index;
+  logic [ PASS_W-1:0]       reader_first;
+  logic [   PASS_W:0]       reader_entries;
+  logic                     reader_stop;
+  logic                     group_valid;
+  logic [        3:0][63:0] group_data;
+  logic                     group_take;
+
+  hd_rate_reader u_reader (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .streamed          (streamed),
+      .start             (reader_start),
+      .index             (reader_index),
+      .block             (cur_block),
+      .first             (reader_first),
+      .entries           (reader_entries),
+      .stop              (reader_stop),
+      .group_valid       (group_valid),
+      .group_data        (group_data),
+      .group_take        (group_take),
+      .cache_rd_en       (cache_rd_en),
+      .cache_rd_index    (cache_rd_index),
+      .cache_rd_data     (cache_rd_data),
+      .stream_req_valid  (stream_req_valid),
+      .stream_req_ready  (stream_req_ready),
+      .stream_req_block  (stream_req_block),
+      .stream_req_first  (stream_req_first),
+      .stream_req_entries(stream_req_entries),
+      .stream_idle       (stream_idle),
+      .stream_group_valid(stream_group_valid),
+      .stream_group      (stream_group),
+      .stream_take       (stream_take),
+      .stream_abort      (stream_abort)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window step
+  // ---------------------------------------------------------------------------
+
+  hd_rate_scan_e                         step_mode;
+  logic          [PASS_W-1:0]            step_end;
+  hd_rate_slot_t                         running;
+  hd_rate_slot_t                         step_next;
+  logic                                  step_accepted;
+  hd_rate_slot_t                         step_point;
+  logic                                  step_finished;
+  logic          [       3:0]            step_closes;
+  logic          [       3:0][LEN_W-1:0] step_length;
+  logic          [       3:0][      2:0] step_log2;
+  logic                                  step_open_end;
+
+  hd_rate_step u_step (
+      .mode        (step_mode),
+      .threshold   (threshold),
+      .window_end  (step_end),
+      .open_end    (step_open_end),
+      .running     (running),
+      .group       (group_data),
+      .next        (step_next),
+      .accepted    (step_accepted),
+      .point       (step_point),
+      .finished    (step_finished),
+      .closes      (step_closes),
+      .close_length(step_length),
+      .close_log2  (step_log2)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Operation in hand
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    PH_START,
+    PH_SCAN,
+    PH_SPLIT,
+    PH_MARK,
+    PH_SEGMENTS,
+    PH_BEAT
+  } phase_e;
+
+  logic                        cur_valid;
+  phase_e                      phase;
+  logic          [        4:0] cur_layer;
+  logic          [ PART_W-1:0] cur_bin;
+  logic          [       15:0] cur_packet;
+  logic          [ CELL_W-1:0] cur_width;
+  logic          [ CELL_W-1:0] cur_height;
+  logic          [BLOCK_W-1:0] cur_base;
+  logic          [ CELL_W-1:0] cur_x;
+  logic          [ CELL_W-1:0] cur_y;
+  logic          [  BLOCK_W:0] ordinal;
+  logic                        packet_nonempty;
+  logic          [       31:0] body_sum;
+  hd_rate_slot_t               result;
+  logic                        mark_now;
+
+  // Every trial walk starts a new trial in the coder, so its node changes
+  // never meet those of a rejected walk.
+  logic                        trial_pending;
+
+  assign accept_op  = walk.valid && walk.ready;
+  assign busy       = cur_valid || trial_pending;
+  assign nonempty   = packet_nonempty;
+  assign walk.ready = !prepare_busy && !trial_pending && !walk_start && (!cur_valid || cur_done);
+
+
+  // ---------------------------------------------------------------------------
+  // Contribution of the block in hand
+  // ---------------------------------------------------------------------------
+
+  logic               open_segment;
+  logic [ PASS_W-1:0] open_passes;
+  logic [  LEN_W-1:0] open_length;
+  logic [WIDTH_W-1:0] need;
+  logic [ PASS_W-1:0] segments;
+  logic               one_beat;
+  logic [  LEN_W-1:0] single_length;
+  logic [        2:0] single_log2;
+
+  always_comb begin
+    new_passes   = trial_slot.passes - rec.sent_passes;
+    open_passes  = trial_slot.passes - trial_slot.open_pass;
+    open_segment = open_passes != '0;
+    open_length  = trial_slot.length - trial_slot.open_byte;
+    need         = trial_slot.width;
+    if (open_segment && segment_width(open_length, open_passes) > need) begin
+      need = segment_width(open_length, open_passes);
+    end
+    segments      = trial_slot.segments + PASS_W'(open_segment);
+
+    // A single segment is either the open one or one closed at the end, and
+    // runs from the committed end in both cases.
+    one_beat      = segments <= PASS_W'(1);
+    single_length = trial_slot.length - rec.sent_bytes;
+    single_log2   = pass_log2(new_passes);
+  end
+
+  assign sent_lblock   = (5'(need) > rec.lblock) ? 5'(need) : rec.lblock;
+
+  // A cut pass that ends a segment stays in the open segment, because the
+  // contribution stops inside it.
+  assign step_open_end = phase == PH_SEGMENTS && open_segment;
+
+  // ---------------------------------------------------------------------------
+  // Segment packer
+  // ---------------------------------------------------------------------------
+
+  logic [PENDING-1:0][LEN_W-1:0] pend_length;
+  logic [PENDING-1:0][      2:0] pend_log2;
+  logic [        3:0]            pend_count;
+  logic                          reads_done;
+  logic                          beat_sent;
+  logic [        2:0]            emit_count;
+  logic                          emit;
+  logic                          emit_last;
+  logic [        3:0]            keep_count;
+  logic                          consume;
+
+  assign emit_count = (pend_count >= 4'd4) ? 3'd4 : 3'(pend_count);
+  assign emit_last = reads_done && pend_count <= 4'd4;
+  assign emit       = phase == PH_SEGMENTS && cur_valid && contrib.ready &&
+                      (pend_count >= 4'd4 || (reads_done && pend_count != '0));
+  assign keep_count = pend_count - (emit ? 4'(emit_count) : 4'd0);
+  assign consume    = phase == PH_SEGMENTS && cur_valid && !reads_done && group_valid &&
+                      keep_count <= 4'd3;
+
+  // ---------------------------------------------------------------------------
+  // Coder side
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    contrib.valid       = 1'b0;
+    contrib.op          = cur_op;
+    contrib.trial       = !commit && cur_op != COP_LAYOUT;
+    contrib.sop         = sop;
+    contrib.eph         = eph;
+    contrib.nonempty    = packet_nonempty;
+    contrib.packet      = cur_packet;
+    contrib.layer       = cur_layer;
+    contrib.width       = cur_width;
+    contrib.height      = cur_height;
+    contrib.base        = cur_base;
+    contrib.x           = cur_x;
+    contrib.y           = cur_y;
+    contrib.first       = 1'b1;
+    contrib.last        = 1'b1;
+    contrib.included    = rec.sent_passes != '0;
+    contrib.new_passes  = new_passes;
+    contrib.zero_planes = rec.zero_planes;
+    contrib.lblock      = rec.lblock;
+    contrib.lblock_need = 5'(need);
+    contrib.seg_count   = '0;
+    contrib.seg_length  = '0;
+    contrib.seg_log2    = '0;
+    cur_done            = 1'b0;
+
+    if (trial_pending) begin
+      contrib.op    = COP_TRIAL;
+      contrib.valid = 1'b1;
+    end else if (cur_valid) begin
+      case (cur_op)
+        COP_MARK: begin
+          contrib.first = (rec.sent_passes == '0) && (mark_result.passes != rec.sent_passes);
+          contrib.valid = mark_now;
+          cur_done      = mark_now && contrib.ready;
+        end
+
+        COP_LAYOUT: begin
+          contrib.valid = 1'b1;
+          cur_done      = contrib.ready;
+        end
+
+        COP_CODE: begin
+          if (phase == PH_START) begin
+            contrib.valid = one_beat || new_passes == '0;
+            if (new_passes != '0) begin
+              contrib.seg_count     = SEG_W'(1);
+              contrib.seg_length[0] = single_length;
+              contrib.seg_log2[0]   = single_log2;
+            end
+            cur_done = contrib.valid && contrib.ready;
+          end else if (phase == PH_SEGMENTS) begin
+            contrib.valid     = pend_count >= 4'd4 || (reads_done && pend_count != '0);
+            contrib.first     = !beat_sent;
+            contrib.last      = emit_last;
+            contrib.seg_count = SEG_W'(emit_count);
+            for (int i = 0; i < int'(SEGS_BEAT); i++) begin
+              contrib.seg_length[i] = (i < int'(emit_count)) ? pend_length[i] : '0;
+              contrib.seg_log2[i]   = (i < int'(emit_count)) ? pend_log2[i] : '0;
+            end
+            cur_done = emit && emit_last;
+          end
+        end
+
+        default: begin
+          contrib.valid = 1'b1;
+          cur_done      = contrib.ready;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window of a marked block
+  // ---------------------------------------------------------------------------
+
+  // The fill sweeps look for their block from the ordinal given, so a block
+  // without a candidate costs no sweep of its own.
+  logic                       scan_needed;
+  logic                       fill_turn;
+  hd_rate_scan_e              mark_mode;
+  logic          [PASS_W-1:0] mark_end;
+
+  logic                       pass_needed;
+
+  always_comb begin
+    fill_turn   = !fill_found && (ordinal >= fill_from);
+    mark_mode   = SCAN_THRESHOLD;
+    mark_end    = lo_passes;
+    scan_needed = 1'b0;
+    case (sweep)
+      SWEEP_THRESHOLD: begin
+        scan_needed = hi_slot.passes < lo_passes;
+      end
+      SWEEP_FILL_HULL: begin
+        mark_mode   = SCAN_NEXT_HULL;
+        mark_end    = rec.passes;
+        scan_needed = fill_turn && hi_slot.passes < rec.passes;
+      end
+      SWEEP_ALL: begin
+        mark_mode   = SCAN_ALL;
+        mark_end    = rec.passes;
+        scan_needed = hi_slot.passes < rec.passes;
+      end
+      default: ;
+    endcase
+    pass_needed = (sweep inside {SWEEP_FILL_WHOLE, SWEEP_FILL_CUT}) && fill_turn &&
+                  hi_slot.passes < rec.passes;
+  end
+
+  // Without a window to scan, a block is marked in the clock its slots arrive.
+  assign mark_now = (phase == PH_MARK) || (phase == PH_START && !scan_needed && !pass_needed);
+  assign mark_result = (phase == PH_START) ? hi_slot : result;
+
+  assign reader_start = cur_valid && phase == PH_START &&
+                        ((cur_op == COP_MARK && (scan_needed || pass_needed)) ||
+                         (cur_op == COP_CODE && !one_beat && new_passes != '0));
+  // A whole or cut pass is read with the pass before it, whose end is the
+  // cut's start.
+  always_comb begin
+    if (cur_op == COP_CODE) begin
+      reader_first   = rec.sent_passes;
+      reader_entries = (PASS_W + 1)'(trial_slot.passes - rec.sent_passes);
+    end else if (pass_needed) begin
+      reader_first   = hi_slot.passes - PASS_W'(hi_slot.passes != '0);
+      reader_entries = (PASS_W + 1)'(1) + (PASS_W + 1)'(hi_slot.passes != '0);
+    end else begin
+      reader_first   = hi_slot.passes;
+      reader_entries = (PASS_W + 1)'(mark_end - hi_slot.passes);
+    end
+    reader_index = CACHE_W'(rec.base + (CACHE_W + 1)'(reader_first));
+  end
+  assign reader_stop  = (phase == PH_SCAN && group_valid && step_finished) ||
+                        (phase == PH_SPLIT && group_valid) ||
+                        (phase == PH_SEGMENTS && consume && step_finished);
+  assign group_take = (phase inside {PH_SCAN, PH_SPLIT} && group_valid) || consume;
+
+  assign step_mode = (phase == PH_SEGMENTS) ? SCAN_ALL : mark_mode;
+  assign step_end = (phase == PH_SEGMENTS) ? trial_slot.passes : mark_end;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  // lengths and segment bits of the two entries around a whole or cut pass
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_rate_entry_t               next_entry;
+  logic           [  LEN_W-1:0] next_start;
+  logic           [ PASS_W-1:0] next_open;
+  logic           [WIDTH_W-1:0] next_width;
+
+  hd_rate_entry_t               before_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign before_entry = hd_rate_entry_t'(group_data[0]);
+  assign next_entry = hd_rate_entry_t'((result.passes != '0) ? group_data[1] : group_data[0]);
+  assign next_start = (result.passes != '0) ? before_entry.length : '0;
+  assign next_open = result.passes + 1'b1 - result.open_pass;
+  assign next_width = segment_width(next_entry.length - result.open_byte, next_open);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cur_valid       <= 1'b0;
+      trial_pending   <= 1'b0;
+      phase           <= PH_START;
+      cur_op          <= COP_CLEAR;
+      cur_layer       <= '0;
+      cur_bin         <= '0;
+      cur_packet      <= '0;
+      cur_width       <= '0;
+      cur_height      <= '0;
+      cur_base        <= '0;
+      cur_block       <= '0;
+      cur_x           <= '0;
+      cur_y           <= '0;
+      ordinal         <= '0;
+      packet_nonempty <= 1'b0;
+      body_sum        <= '0;
+      running         <= '0;
+      result          <= '0;
+      fill_found      <= 1'b0;
+      fill_ordinal    <= '0;
+      fill_block      <= '0;
+      fill_start      <= '0;
+      fill_room       <= '0;
+      fill_term       <= 1'b0;
+      pend_length     <= '0;
+      pend_log2       <= '0;
+      pend_count      <= '0;
+      reads_done      <= 1'b0;
+      beat_sent       <= 1'b0;
+    end else begin
+      if (trial_pending && contrib.ready) begin
+        trial_pending <= 1'b0;
+      end
+      if (walk_start) begin
+        trial_pending   <= !commit;
+        ordinal         <= '0;
+        fill_found      <= 1'b0;
+        packet_nonempty <= 1'b0;
+        body_sum        <= '0;
+      end
+
+      if (cur_done) begin
+        cur_valid <= 1'b0;
+        if (cur_op == COP_MARK) begin
+          ordinal <= ordinal + 1'b1;
+          if (mark_result.passes != rec.sent_passes) begin
+            packet_nonempty <= 1'b1;
+          end
+          body_sum <= body_sum + 32'(mark_result.length - rec.sent_bytes);
+        end
+        if (cur_op == COP_CLOSE) begin
+          packet_nonempty <= 1'b0;
+          body_sum        <= '0;
+        end
+      end
+
+      if (accept_op) begin
+        cur_valid  <= 1'b1;
+        phase      <= PH_START;
+        cur_op     <= walk.op;
+        cur_layer  <= walk_layer;
+        cur_bin    <= walk_bin;
+        cur_packet <= walk_packet;
+        cur_width  <= walk.width;
+        cur_height <= walk.height;
+        cur_base   <= walk.base;
+        cur_block  <= walk.block;
+        cur_x      <= walk.x;
+        cur_y      <= walk.y;
+      end else if (cur_valid) begin
+        case (phase)
+          PH_START: begin
+            if (cur_op == COP_MARK) begin
+              running <= hi_slot;
+              result  <= hi_slot;
+              if (scan_needed) begin
+                phase <= PH_SCAN;
+              end else if (pass_needed) begin
+                phase <= PH_SPLIT;
+              end
+            end else if (cur_op == COP_CODE && !one_beat && new_passes != '0) begin
+              running    <= slot_empty(rec.sent_passes, rec.sent_bytes);
+              pend_count <= '0;
+              reads_done <= 1'b0;
+              beat_sent  <= 1'b0;
+              phase      <= PH_SEGMENTS;
+            end
+          end
+
+          PH_SCAN: begin
+            if (group_valid) begin
+              running <= step_next;
+              if (step_accepted) begin
+                result <= step_point;
+              end
+              if (step_finished) begin
+                phase <= PH_MARK;
+                if (sweep == SWEEP_FILL_HULL && step_accepted) begin
+                  fill_found   <= 1'b1;
+                  fill_ordinal <= ordinal;
+                  fill_block   <= cur_block;
+                end
+              end
+            end
+          end
+
+          // A whole pass may close a segment. A cut never does, because the
+          // rest of the pass goes with the block's next contribution.
+          PH_SPLIT: begin
+            if (group_valid) begin
+              phase         <= PH_MARK;
+              fill_found    <= 1'b1;
+              fill_ordinal  <= ordinal;
+              fill_block    <= cur_block;
+              fill_start    <= next_start;
+              fill_room     <= next_entry.length - next_start;
+              fill_term     <= next_entry.term;
+              result.passes <= result.passes + 1'b1;
+              if (sweep == SWEEP_FILL_CUT) begin
+                result.length <= next_start + cut_count;
+              end else begin
+                result.length <= next_entry.length;
+                if (next_entry.term) begin
+                  result.segments  <= result.segments + 1'b1;
+                  result.width     <= (next_width > result.width) ? next_width : result.width;
+                  result.open_pass <= result.passes + 1'b1;
+                  result.open_byte <= next_entry.length;
+                end
+              end
+            end
+          end
+
+          PH_SEGMENTS: begin
+            if (consume) begin
+              running <= step_next;
+              if (step_finished) begin
+                reads_done <= 1'b1;
+              end
+            end
+            if (emit) begin
+              beat_sent <= 1'b1;
+            end
+            pend_count <= keep_count + (consume ? 4'(step_closes[0]) + 4'(step_closes[1]) +
+                                                  4'(step_closes[2]) + 4'(step_closes[3]) +
+                                                  4'(step_finished && open_segment) : 4'd0);
+          end
+
+          default: ;
+        endcase
+      end
+
+      // Closings join the queue behind the segments kept after this clock's
+      // beat, and the open segment follows the last group.
+      if (phase == PH_SEGMENTS && cur_valid) begin
+        begin : pack
+          logic [PENDING-1:0][LEN_W-1:0] shifted_length;
+          logic [PENDING-1:0][      2:0] shifted_log2;
+          logic [        3:0]            fill;
+          shifted_length = pend_length;
+          shifted_log2   = pend_log2;
+          if (emit) begin
+            for (int i = 0; i < int'(PENDING); i++) begin
+              shifted_length[i] = (i + int'(emit_count) < int'(PENDING)) ?
+                                  pend_length[i+int'(emit_count)] : '0;
+              shifted_log2[i]   = (i + int'(emit_count) < int'(PENDING)) ?
+                                  pend_log2[i+int'(emit_count)] : '0;
+            end
+          end
+          fill = keep_count;
+          if (consume) begin
+            for (int j = 0; j < 4; j++) begin
+              if (step_closes[j]) begin
+                shifted_length[fill[2:0]] = step_length[j];
+                shifted_log2[fill[2:0]]   = step_log2[j];
+                fill                      = fill + 1'b1;
+              end
+            end
+            if (step_finished && open_segment) begin
+              shifted_length[fill[2:0]] = open_length;
+              shifted_log2[fill[2:0]]   = pass_log2(open_passes);
+            end
+          end
+          pend_length <= shifted_length;
+          pend_log2   <= shifted_log2;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packet totals
+  // ---------------------------------------------------------------------------
+
+  assign packet_valid = cur_done && cur_op == COP_OPEN;
+
+  // A block moved by a fill step in this layer gives its final point to
+  // hd_t2 as the commit sweep marks it.
+  assign record_valid = cur_done && cur_op == COP_MARK && commit && filled == 5'(layer) + 5'd1;
+  assign record_block = cur_block;
+  assign record_passes = mark_result.passes;
+  assign record_bytes = mark_result.length;
+  assign packet_bin = cur_bin;
+  assign packet_body = body_sum;
+
+endmodule

@@ -1,0 +1,142 @@
+// =============================================================================
+// hd_rate_tally.sv
+// Byte totals and tile-part bins of dry-run sweeps
+// =============================================================================
+
+module hd_rate_tally
+  import hd_pkg::*;
+  import hd_t2_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       flush,
+    input  logic                       tile_start,
+    input  logic                       sweep_go,
+    input  logic                       commit,
+    input  logic                       walk_busy,
+    input  logic                       source_busy,
+    // packet opened by the source, with its body bytes
+    input  logic                       packet_valid,
+    input  logic [   PART_W-1:0]       packet_bin,
+    input  logic [         31:0]       packet_body,
+    output logic                       packet_room,
+    // packet sizes from the header coder
+    input  logic                       header_done,
+    input  logic [         31:0]       header_bytes,
+    input  logic [         31:0]       header_plain,
+    input  logic                       coder_idle,
+    output logic                       running,
+    output logic                       done,
+    output logic [         31:0]       bytes,
+    output logic [         31:0]       plain,
+    output logic [         15:0]       packets,
+    output logic [          4:0]       parts,
+    output logic [PARTS_MAX-1:0]       committed_bins,
+    output logic [PARTS_MAX-1:0][31:0] bin_bytes
+);
+
+  localparam int unsigned BIN_W = $clog2(PARTS_MAX);
+
+  logic                 walked;
+  logic [         15:0] reported;
+  logic [PARTS_MAX-1:0] used_bins;
+  logic                 pending_valid;
+  logic [  PART_W+31:0] pending;
+  logic [   PART_W-1:0] pending_bin;
+  logic [         31:0] packet_bytes;
+  logic [         31:0] packet_plain;
+
+  // ---------------------------------------------------------------------------
+  // Body bytes waiting for their header
+  // ---------------------------------------------------------------------------
+
+  // The body bytes and bin of a packet are known when it opens, its header
+  // bytes when the coder reports it.
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH(PART_W + 32),
+      .DEPTH(16)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (packet_valid),
+      .in_ready (packet_room),
+      .in_data  ({packet_bin, packet_body}),
+      .out_valid(pending_valid),
+      .out_ready(header_done),
+      .out_data (pending),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign pending_bin  = pending[PART_W+31:32];
+  assign packet_bytes = header_bytes + pending[31:0];
+  assign packet_plain = header_plain + pending[31:0];
+
+  // ---------------------------------------------------------------------------
+  // Totals
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    parts = '0;
+    for (int b = 0; b < int'(PARTS_MAX); b++) begin
+      parts = parts + 5'(used_bins[b] || committed_bins[b]);
+    end
+  end
+
+  assign done = running && walked && !walk_busy && !source_busy && coder_idle &&
+                (reported == packets);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      running        <= 1'b0;
+      walked         <= 1'b0;
+      bytes          <= '0;
+      plain          <= '0;
+      packets        <= '0;
+      reported       <= '0;
+      used_bins      <= '0;
+      committed_bins <= '0;
+      bin_bytes      <= '0;
+    end else begin
+      if (tile_start) begin
+        committed_bins <= '0;
+        bin_bytes      <= '0;
+      end
+
+      if (sweep_go) begin
+        running   <= 1'b1;
+        walked    <= 1'b0;
+        bytes     <= '0;
+        plain     <= '0;
+        packets   <= '0;
+        reported  <= '0;
+        used_bins <= '0;
+      end else if (running) begin
+        if (walk_busy) begin
+          walked <= 1'b1;
+        end
+        if (packet_valid) begin
+          packets                          <= packets + 1'b1;
+          used_bins[packet_bin[BIN_W-1:0]] <= 1'b1;
+        end
+        if (header_done && pending_valid) begin
+          reported <= reported + 1'b1;
+          bytes    <= bytes + packet_bytes;
+          plain    <= plain + packet_plain;
+          if (commit) begin
+            bin_bytes[pending_bin] <= bin_bytes[pending_bin] + packet_bytes;
+          end
+        end
+        if (done) begin
+          running <= 1'b0;
+          if (commit) begin
+            committed_bins <= committed_bins | used_bins;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

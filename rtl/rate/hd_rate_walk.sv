@@ -1,0 +1,252 @@
+// =============================================================================
+// hd_rate_walk.sv
+// Packet walks of the rate stage's dry runs
+// =============================================================================
+
+module hd_rate_walk
+  import hd_pkg::*;
+  import hd_t2_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           flush,
+    input  hd_job_t                        job,
+    // tile start: node clear and zero bit-planes, then the packets of a layer
+    input  logic                           tile_start,
+    input  logic                           layer_start,
+    input  logic              [       3:0] layer,
+    output logic                           busy,
+    // the marked packet has a new contribution
+    input  logic                           nonempty,
+           hd_t2_walk_if.iter              walk,
+    // packet in hand
+    output logic              [       4:0] packet_layer,
+    output logic              [PART_W-1:0] packet_bin,
+    output logic              [      15:0] packet
+);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_GEOM,
+    ST_CLEAR,
+    ST_LAYOUT,
+    ST_LAYOUT_WALK,
+    ST_PACKET,
+    ST_MARK_WALK,
+    ST_OPEN,
+    ST_OPENED,
+    ST_CODE_WALK,
+    ST_CLOSE
+  } state_e;
+
+  state_e                     state;
+  logic                       geom_started;
+
+  // ---------------------------------------------------------------------------
+  // Geometry, packet order and precinct walk
+  // ---------------------------------------------------------------------------
+
+  logic          [COMP_W-1:0] it_comp;
+  logic          [ RES_W-1:0] it_res;
+  logic          [       4:0] it_layer;
+  logic          [GRID_W-1:0] it_px;
+  logic          [GRID_W-1:0] it_py;
+  // the precinct index only names packets in traces
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [PREC_W-1:0] it_prec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [       1:0] sel_band;
+  logic                       geom_ready;
+  hd_band_grid_t              band;
+  hd_res_grid_t               res;
+  logic                       iter_ready;
+  logic                       iter_done;
+  logic                       precinct_start;
+  logic                       precinct_done;
+
+  hd_t2_geom u_geom (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .start   (state == ST_GEOM && !geom_started),
+      .job     (job),
+      .ready   (geom_ready),
+      .sel_comp(it_comp),
+      .sel_res (it_res),
+      .sel_band(sel_band),
+      .band    (band),
+      .res     (res)
+  );
+
+  // A sweep takes the packets of one layer in the job's order, which is the
+  // order of the fill steps.
+  hd_t2_iter #(
+      .DRY(1'b1)
+  ) u_iter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .job(job),
+      .res(res),
+      .start_pre(state == ST_GEOM && geom_started && geom_ready),
+      .start_pkt(layer_start),
+      .one_layer(1'b1),
+      .walk_layer(layer),
+      .advance  ((state == ST_LAYOUT_WALK && precinct_done) ||
+                 (iter_ready && ((state == ST_PACKET && 4'(it_layer) != layer) ||
+                                 (state == ST_CLOSE && walk.ready)))),
+      .ready(iter_ready),
+      .done(iter_done),
+      .it_comp(it_comp),
+      .it_res(it_res),
+      .it_layer(it_layer),
+      .it_px(it_px),
+      .it_py(it_py),
+      .it_prec(it_prec)
+  );
+
+  hd_t2_walk_if inner ();
+
+  hd_t2_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .start(precinct_start),
+      .with_band(1'b1),
+      .block_op   ((state == ST_LAYOUT_WALK) ? COP_LAYOUT :
+                   (state == ST_CODE_WALK) ? COP_CODE : COP_MARK),
+      .single_band(it_res == '0),
+      .px(it_px),
+      .py(it_py),
+      .sel_band(sel_band),
+      .band(band),
+      .walk(inner),
+      .done(precinct_done)
+  );
+
+  assign precinct_start = (state == ST_LAYOUT && iter_ready) ||
+                          (state == ST_PACKET && iter_ready && 4'(it_layer) == layer) ||
+                          (state == ST_OPENED && nonempty);
+
+  // ---------------------------------------------------------------------------
+  // Operations
+  // ---------------------------------------------------------------------------
+
+  logic walking;
+
+  assign walking = state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK};
+  assign walk.valid = walking ? inner.valid : (state inside {ST_CLEAR, ST_OPEN, ST_CLOSE});
+  assign walk.op     = walking ? inner.op :
+                       (state == ST_CLEAR) ? COP_CLEAR : (state == ST_OPEN) ? COP_OPEN : COP_CLOSE;
+  assign inner.ready = walking && walk.ready;
+  assign packet_layer = it_layer;
+  assign walk.width = inner.width;
+  assign walk.height = inner.height;
+  assign walk.base = inner.base;
+  assign walk.block = inner.block;
+  assign walk.x = inner.x;
+  assign walk.y = inner.y;
+  assign busy = state != ST_IDLE;
+
+  // Tile-parts are binned as the job's split rule gives, whatever the order
+  // of the walk.
+  assign packet_bin = !job.tp_split ? '0 :
+                    (job.prog == PROG_LRCP) ? PART_W'(it_layer) :
+                    (job.prog == PROG_CPRL) ? PART_W'(it_comp) :
+                    (job.prog == PROG_PCRL) ? '0 : PART_W'(it_res);
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state        <= ST_IDLE;
+      geom_started <= 1'b0;
+      packet       <= '0;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (tile_start) begin
+            geom_started <= 1'b0;
+            state        <= ST_GEOM;
+          end else if (layer_start) begin
+            packet <= '0;
+            state  <= ST_PACKET;
+          end
+        end
+
+        ST_GEOM: begin
+          geom_started <= 1'b1;
+          if (geom_started && geom_ready) begin
+            state <= ST_CLEAR;
+          end
+        end
+
+        ST_CLEAR: begin
+          if (walk.ready) begin
+            state <= ST_LAYOUT;
+          end
+        end
+
+        // every precinct once, for the zero bit-plane trees
+        ST_LAYOUT: begin
+          if (iter_done) begin
+            state <= ST_IDLE;
+          end else if (iter_ready) begin
+            state <= ST_LAYOUT_WALK;
+          end
+        end
+
+        ST_LAYOUT_WALK: begin
+          if (precinct_done) begin
+            state <= ST_LAYOUT;
+          end
+        end
+
+        // Packets of other layers are passed over, and the walk ends after
+        // the last packet of the layer.
+        ST_PACKET: begin
+          if (iter_done || (iter_ready && 4'(it_layer) > layer) || (iter_ready && it_layer[4])) begin
+            state <= ST_IDLE;
+          end else if (iter_ready && 4'(it_layer) == layer) begin
+            state <= ST_MARK_WALK;
+          end
+        end
+
+        ST_MARK_WALK: begin
+          if (precinct_done) begin
+            state <= ST_OPEN;
+          end
+        end
+
+        ST_OPEN: begin
+          if (walk.ready) begin
+            state <= ST_OPENED;
+          end
+        end
+
+        // the source has marked every block once it takes the packet start
+        ST_OPENED: begin
+          state <= nonempty ? ST_CODE_WALK : ST_CLOSE;
+        end
+
+        ST_CODE_WALK: begin
+          if (precinct_done) begin
+            state <= ST_CLOSE;
+          end
+        end
+
+        ST_CLOSE: begin
+          if (walk.ready) begin
+            packet <= packet + 1'b1;
+            state  <= ST_PACKET;
+          end
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+endmodule
