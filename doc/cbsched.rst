@@ -174,6 +174,13 @@ tile, every counter and every block in flight. A read address already offered
 stays up until it is taken, and read data that arrives during the flush is
 accepted and dropped. No job is taken during a flush.
 
+In the encoder the arbiter answers every address offered during a flush, so
+no address is left when the flush ends. The fetch engine does not rely on
+this. An address still offered when ``flush`` falls is marked stale. It is
+sent when the port takes it, its data is accepted and dropped, and the rest
+of that block is not read. No new block is fetched until the stale address
+has been taken.
+
 8. Checks
 =========
 
@@ -266,13 +273,21 @@ cbsched`` and pass. The results are listed below.
    * - ``cbsched_pipelined_flush_s19``
      - Flush in mid-traffic with pipelined stub lanes
      - pass
+   * - ``cbsched_flush_offered_s20``
+     - The slave takes no address around a flush, so the flush ends with a
+       block address offered. That burst is answered later with a marker
+       word, which must reach no lane, and the next tiles must complete
+       normally.
+     - pass
    * - ``cbsched_walk_s10``
      - Reports every few clocks, at least one block row is expanded while
        its own tile's band walk still runs
      - pass
 
 The proofs of ``make formal-cbsched`` (k-induction, a bounded check of 22
-clocks and the cover task) were run with these changes and pass. Their lane
+clocks and the cover task) were run with these changes and pass. They let a
+flush end with a read address still offered, which the fetch without the
+stale mark fails at depth 20. Their lane
 model starts one block at a time, so a lane with two started blocks is
 covered by ``cbsched_pipelined_s9`` only. This version of the unit has not
 been run at the top level.

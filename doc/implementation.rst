@@ -15,7 +15,7 @@ instead. Smaller arrays stay in flops. Simulation never defines
 
 ``make synth`` elaborates the whole encoder once, synthesizes each distinct
 unit to standard cells with its hierarchy kept, times each unit, and then
-assembles and times the default build of ``hd_top`` from the unit netlists,
+times the default build of ``hd_top`` from the timing models of the units,
 all at the slow corner (1.08 V, 125 C) against the 64 MHz clock. ``make pnr``
 takes one synthesized unit through the OpenROAD flow at the slow and fast
 corners.
@@ -146,7 +146,7 @@ from flops.
      - 2P 256x32
      - 1
 
-The default build holds 463 macros, 384 of them in the sixteen lanes.
+Section 4.2 gives the number of macros in each unit as synthesized.
 
 3. Synthesis and timing
 =======================
@@ -167,8 +167,8 @@ because the layout flow refuses it.
 Each unit netlist is timed flat in OpenROAD with the slow Liberty files of
 the cells and macros. Gain-based buffering (``repair_design
 -pre_placement``) runs first, because ``abc`` leaves high-fanout nets
-unbuffered, and the buffered netlist is written out for the whole-encoder
-run. There is no placement, so the clock is ideal and wires come from the
+unbuffered, and the timing model of the buffered netlist is written out for
+the whole-encoder run. There is no placement, so the clock is ideal and wires come from the
 wire-load model. Only setup and hold checks at data pins are reported. The
 reset is synchronous and enters every flop through its data logic, so it is
 timed with the data.
@@ -177,16 +177,25 @@ timed with the data.
 -----------------
 
 The default build has about three million cells, most of them in sixteen
-identical lanes, which is more than one Yosys run can map within the memory
-of one build machine. The whole encoder is therefore assembled rather than
-mapped flat. The glue logic of ``hd_top`` is mapped with every unit as a
-black box, and each black box is renamed to the netlist of its unit, so the
-sixteen lanes all instantiate the one lane netlist. The lanes differ only in
-``LANE_ID``, which no lane logic reads. OpenSTA then links the glue with the
-buffered unit netlists into the flat encoder of about three million cells
-and times it against the same constraints, with the unit ports as internal
-nets. Every path between units is timed through both units' logic, and the
-top-level ports carry the port delays of the constraints.
+identical lanes. Neither one Yosys run nor one flat OpenSTA run of that
+netlist fits the memory of one build machine, so the whole encoder is timed
+hierarchically. The glue logic of ``hd_top`` is mapped with every unit as a
+black box, and each black box is renamed to its unit, so the sixteen lanes
+all instantiate the one lane cell. The lanes differ only in ``LANE_ID``,
+which no lane logic reads.
+
+After its own timing, every unit netlist is reduced to an extracted timing
+model (``write_timing_model``) at the slow corner. The model holds a setup
+and hold check for every input bit that reaches a register, a clock to
+output delay for every output bit driven by a register or a macro, and a
+delay for every combinational path from an input to an output, with the
+port delays of the constraints removed. OpenSTA then times the glue with
+these models in place of the units, against the same constraints at the
+ports of ``hd_top``. Every path that crosses a unit boundary is therefore
+timed from its launch register in one unit to its capture register in
+another, through any combinational path of a unit between them. Paths
+inside a unit are covered by that unit's own timing. The nets between units
+have no wire load, because nothing is placed.
 
 Cell counts, flops, macros and area of the whole encoder are summed from the
 units, with the lane counted sixteen times. Cells are standard cells only,
@@ -203,7 +212,8 @@ than 1.3 million. The results are in ``build/syn``, one folder a unit and
 ``top`` for the assembled encoder, with ``summary.txt`` beside them. The
 summary lists each unit with its worst setup path, the encoder by unit with
 the budget checks, and the worst setup path to each of the 40 worst
-endpoints of the encoder.
+endpoints of the assembled encoder. A unit whose timing model is missing
+fails the run.
 
 Every unit folder holds ``subunits.txt``, the cells, flops, macros and area
 of every sub-unit of the unit, indented by level, with instances of a
@@ -211,7 +221,7 @@ generate loop summed on one line (``g_bank[*].u_coef``). The summary repeats
 the table of the lane.
 
 A subset of units can be given on the command line (``syn/synth.sh lane
-cs``), and ``top`` runs the assembly from the unit netlists already in the
+cs``), and ``top`` runs the assembly from the unit models already in the
 build folder. One unit runs at a time by default (``SYNTH_JOBS``), and each
 tool run is held to 8 GB of virtual memory (``SYNTH_MEMORY_KB``). With
 ``SYNTH_REUSE=elab`` the last elaboration is kept, and with
@@ -247,109 +257,132 @@ fifth of the period is left on the far side of every port.
 4. Results
 ==========
 
-4.1 Runs
---------
+4.1 Run
+-------
 
-Two runs are reported. The first is the flat unit run of ``make synth`` on
-the working tree of commit 2839e60 with uncommitted unit changes, as
-elaborated at 12:56 UTC on 20 December 2026, before the hierarchy was kept
-and before the whole-encoder assembly existed. Sections 4.2 to 4.4 give its
-results. The netlist of ``g_lane[0]`` stood for all sixteen lanes there as
-well.
-
-The second is the hierarchical run of ``syn/synth.sh`` with the assembly, on
-a copy of commit e69599e, elaborated once at 16:31 UTC on 20 December 2026
-(``SYNTH_REUSE=elab``). Its units ran in two processes side by side, one
-starting with the lane. Section 4.5 gives the units that had finished when
-this document was written. The assembly of ``hd_top`` needs every unit and
-had not run.
+The results below are from ``make synth`` on commit 73630bc, elaborated
+once. The units were synthesized and timed one at a time from that
+elaboration, continued with ``SYNTH_REUSE=elab`` after the first units had
+finished. The lane rows come from a run of ``syn/synth.sh lane`` whose
+elaboration of the same commit was identical byte for byte. Changes made
+after that commit are not included. In particular the ``hd_cbsched``
+netlist has no stale-address mark in its fetch engine (Hoddesdon-J2K Block
+Scheduler, section 7), which adds one flop and a few gates.
 
 4.2 Size
 --------
 
-The size of each unit is listed below. The area includes the macros.
+The size of the default build by unit, as measured by ``make synth``, is
+listed below. Cells are standard cells without the macros, the area includes
+the macros, and the lane row counts all sixteen lanes. The glue of
+``hd_top`` maps to no standard cell.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Instances
      - Cells
      - Flops
      - Macros
      - Area (mm²)
    * - ``hd_ctrl``
-     - 77,222
-     - 13,603
      - 1
-     - 1.56
+     - 83,482
+     - 16,430
+     - 1
+     - 1.76
    * - ``hd_ingest``
-     - 23,372
-     - 2,650
+     - 1
+     - 22,677
+     - 2,705
      - 12
      - 1.51
    * - ``hd_dwt``
-     - 59,990
-     - 8,847
+     - 1
+     - 59,940
+     - 9,359
      - 14
-     - 4.67
+     - 4.71
    * - ``hd_quant``
-     - 47,174
-     - 9,525
+     - 1
+     - 63,919
+     - 14,967
      - 4
-     - 1.31
+     - 1.74
    * - ``hd_cbsched``
-     - 65,026
-     - 12,724
+     - 1
+     - 70,908
+     - 14,476
      - 10
-     - 2.02
+     - 2.16
    * - ``hd_lane``
-     - 175,324
-     - 25,827
-     - 24
-     - 5.08
+     - 16
+     - 1,638,896
+     - 203,424
+     - 544
+     - 66.61
    * - ``hd_rate``
-     - 89,119
-     - 17,838
-     - 19
-     - 5.83
+     - 1
+     - 200,071
+     - 36,435
+     - 49
+     - 14.48
    * - ``hd_t2``
-     - 83,880
-     - 17,484
-     - 19
-     - 5.76
+     - 1
+     - 197,295
+     - 36,294
+     - 49
+     - 14.44
    * - ``hd_cs``
-     - 41,201
-     - 9,160
+     - 1
+     - 40,573
+     - 9,165
      - 0
      - 0.81
    * - ``hd_axi_rd_arb`` (port A)
-     - 264
-     - 57
+     - 1
+     - 667
+     - 91
      - 0
-     - 0.00
+     - 0.01
    * - ``hd_axi_wr_arb`` (port A)
-     - 1,626
-     - 397
+     - 1
+     - 1,440
+     - 417
      - 0
      - 0.03
    * - ``hd_axi_rd_arb`` (port B)
-     - 264
-     - 57
+     - 1
+     - 667
+     - 91
      - 0
-     - 0.00
+     - 0.01
    * - ``hd_axi_wr_arb`` (port B)
-     - 5,522
-     - 473
+     - 1
+     - 6,940
+     - 829
      - 0
-     - 0.08
+     - 0.10
+   * - Total
+     - 28
+     - 2,387,475
+     - 344,683
+     - 683
+     - 108.37
 
-Summed over the units with sixteen lanes, the default build holds about
-3.3 million cells and 463 macros in 105 mm². The lanes take 81 mm² of it.
+The lane alone holds 102,431 cells against its budget of 60,000, and the
+default build 2,387,475 against 1.3 million, so ``make synth`` fails both
+budget checks.
 
-4.3 Timing
-----------
+4.3 Unit timing
+---------------
 
-The worst setup path of each unit at the slow corner is listed below. Depth counts the gate levels between the launch and capture registers, without the buffers that the timing step inserted.
+The worst setup path of each unit at the slow corner, as measured by
+``make synth``, is listed below. Depth
+counts the gate levels between the launch and capture registers, without the
+buffers that the timing step inserted. A path from ``rst_n`` or another
+port carries the input delay of the constraints.
 
 .. list-table::
    :header-rows: 1
@@ -360,84 +393,124 @@ The worst setup path of each unit at the slow corner is listed below. Depth coun
      - Slack (ns)
      - Depth
    * - ``hd_ctrl``
-     - ``lane_busy[0]``
-     - ``u_regs.perf_coding[31]``
-     - 3.59
-     - 39
+     - ``front_job[2606]``
+     - ``u_seq/slot_layout[510]``
+     - 5.45
+     - 49
    * - ``hd_ingest``
-     - ``walk_beat_addr[6]``
-     - ``walk_beat_addr[31]``
-     - 8.51
-     - 27
-   * - ``hd_dwt``
-     - ``u_lift.u_row_buffer`` macro
-     - ``u_lift.u_vert_a.p2_sum[65]``
-     - 1.61
-     - 37
-   * - ``hd_quant``
-     - ``u_bands.rect_index[0]``
-     - ``u_bands.rects[49]``
-     - 2.96
-     - 44
-   * - ``hd_cbsched``
-     - ``u_dispatch_order.rd_ptr[1]``
-     - ``u_expand.band_box_q[35]``
-     - 4.83
-     - 48
-   * - ``hd_lane``
-     - ``u_rdhull.u_dists`` macro
-     - ``u_rdhull.state[3]``
-     - -0.07
-     - 52
-   * - ``hd_rate``
-     - ``u_engine.job_q[538]``
-     - ``u_engine.u_iter.pos_y[0]``
-     - -15.91
-     - 124
-   * - ``hd_t2``
-     - ``u_engine.job_q[400]``
-     - ``u_engine.u_iter.pos_y[9]``
-     - -15.02
-     - 121
-   * - ``hd_cs``
-     - ``pkt.count[4]``
-     - ``pkt.ready``
-     - 5.05
-     - 18
-   * - ``hd_axi_rd_arb`` (port A)
-     - ``flush``
-     - ``client[1].arready``
-     - 7.86
-     - 6
-   * - ``hd_axi_wr_arb`` (port A)
-     - ``client[0].awvalid``
-     - ``client[0].awready``
-     - 8.41
+     - ``rst_n``
+     - ``job.ready``
+     - 8.65
      - 3
+   * - ``hd_dwt``
+     - ``u_lift/u_row_buffer`` macro
+     - ``u_lift/u_vert_a/p2_sum[65]``
+     - 2.10
+     - 29
+   * - ``hd_quant``
+     - ``setup_comp[0]``
+     - ``u_bands/rects[38]``
+     - 2.49
+     - 46
+   * - ``hd_cbsched``
+     - ``u_dispatch_order/rd_ptr[1]``
+     - ``ready_rows[389]``
+     - 3.77
+     - 56
+   * - ``hd_lane``
+     - ``u_bpc/g_bank[5].u_coef`` macro
+     - ``u_bpc/top[4]``
+     - 1.61
+     - 28
+   * - ``hd_rate``
+     - ``u_engine/u_hdr/u_pack/p_left[5]``
+     - ``u_engine/hdr.bytes[30]``
+     - -2.69
+     - 63
+   * - ``hd_t2``
+     - ``u_engine/u_hdr/u_pack/p_left[6]``
+     - ``u_engine/hdr.bytes[31]``
+     - -2.90
+     - 64
+   * - ``hd_cs``
+     - ``job_q[2529]``
+     - ``pkt.ready``
+     - 6.01
+     - 25
+   * - ``hd_axi_rd_arb`` (port A)
+     - ``m_rid[2]``
+     - ``client[1].rdata[100]``
+     - 7.75
+     - 4
+   * - ``hd_axi_wr_arb`` (port A)
+     - ``m_bid[4]``
+     - ``client[0].bresp[0]``
+     - 8.33
+     - 4
    * - ``hd_axi_rd_arb`` (port B)
-     - ``flush``
-     - ``client[1].arready``
-     - 7.86
-     - 6
+     - ``m_rid[2]``
+     - ``client[1].rdata[100]``
+     - 7.75
+     - 4
    * - ``hd_axi_wr_arb`` (port B)
-     - ``m_awready``
-     - ``client[16].awready``
-     - 4.52
-     - 21
+     - ``flush``
+     - ``client[9].awready``
+     - 4.46
+     - 23
 
-Three units have negative setup slack, so ``make synth`` fails. The hold
-slack before the clock tree is built is negative in most units by up to
-0.95 ns. It is left to hold repair in the layout flow and does not fail the
-run.
+Every front-stage, coding-stage and control unit meets the clock. ``hd_rate``
+and ``hd_t2`` fail in the header packer that both instantiate (section 4.5).
 
-A read from a macro arrives 5.2 ns after the clock at the slow corner
-(``RM_IHPSG13_2P_256x16``), so a path that starts at a macro output has about
-10 ns for its logic.
+The hold slack before the clock tree is built is negative in most units, by
+up to 0.95 ns. It is left to hold repair in the layout flow and does not fail
+the run. A read from a macro arrives about 5.2 ns after the clock at the slow
+corner (``RM_IHPSG13_2P_256x16``), so a path that starts at a macro output has
+about 10 ns for its logic.
 
-4.4 Failing paths
+4.4 Whole encoder
 -----------------
 
-The failing paths are listed below with the change they need in the RTL.
+The inter-unit paths of the whole encoder, timed by ``make synth`` from the
+unit models as section 3.2 describes, meet the clock. The worst setup slack is 4.62 ns
+and no inter-unit path fails. The worst hold slack is -0.83 ns, in a unit
+model, and is left to hold repair as above. The worst setup paths to the
+endpoints with the least slack are listed below. A name is the unit pin
+that the path leaves or enters, and the paths of the other lanes and other
+``b_awready`` endpoints follow with slacks up to 7.2 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ns)
+   * - ``u_cs/pkt.ready``
+     - ``u_t2/pkt.ready``
+     - 4.62
+   * - ``g_lane_0_.u_lane/ctl.mq_active``
+     - ``u_ctrl/lane_mq_active[0]``
+     - 5.13
+   * - ``b_awready`` (port)
+     - ``g_lane_9_.u_lane/axi.awready``
+     - 6.28
+   * - ``u_cs/done.result[42]``
+     - ``pslverr`` (port)
+     - 6.34
+   * - ``rst_n`` (port)
+     - ``u_cbsched/rst_n``
+     - 6.91
+
+The path from ``u_cs`` to ``u_t2`` leaves a register of ``hd_cs`` 6.2 ns
+after the clock and meets a setup time of 4.5 ns inside ``hd_t2``, so it
+is short inside both units. Names with ``g_lane_0_`` stand for
+``g_lane[0]``, because the timing models rename interface and generate
+arrays that way.
+
+4.5 Failing paths
+-----------------
+
+The failing paths are listed below with the change they need. Both are
+outside the front stage, the coding-stage scheduler and the control.
 
 .. list-table::
    :header-rows: 1
@@ -445,139 +518,21 @@ The failing paths are listed below with the change they need in the RTL.
    * - Unit
      - Path
      - Change
-   * - ``hd_t2``, ``hd_rate``
-     - ``hd_t2_iter`` finds the smallest precinct step (``step_x``,
-       ``step_y``) with a serial compare over every component and resolution
-       of the job, then shifts ``pos_y`` by it, compares with ``ty1`` and
-       loads ``pos_y``. About 120 gate levels, slack -15.0 ns and -15.9 ns.
-     - The steps depend on the job alone, so they are computed once when the
-       job is taken and held in registers.
-   * - ``hd_lane``
-     - In ``hd_rdhull`` state ``ST_FETCH``, the read data of ``u_dists``
-       is shifted by its plane, added to ``dist_acc`` and compared with the
-       hull top to choose the next state. 52 gate levels after a 5.2 ns
-       macro read, slack -0.07 ns.
-     - The read word (or the shifted pass distortion) is registered, and the
-       sum and compare move to the next clock.
+   * - ``hd_t2``
+     - ``u_engine/u_hdr/u_pack/p_left[6]`` to ``u_engine/hdr.bytes[31]``,
+       64 gate levels, -2.90 ns, -252.7 ns over all failing endpoints. The
+       count of bits left in the packer selects the output bytes through a
+       chain of multiplexers in the same clock.
+     - A register between the bit count and the byte select
+   * - ``hd_rate``
+     - ``u_engine/u_hdr/u_pack/p_left[5]`` to ``u_engine/hdr.bytes[30]``,
+       63 gate levels, -2.69 ns, -253.5 ns over all failing endpoints. This
+       is the same packer, because ``hd_rate`` instantiates the header coder
+       of ``hd_t2``.
+     - The same change, made once
 
-4.5 Hierarchical run
---------------------
-
-The units of the hierarchical run that had finished are listed below.
-Cells are standard cells without the macros, and the area includes the
-macros. The first three rows are commit e69599e, and the last two are
-``hd_quant`` and ``hd_cbsched`` with the band-table banks, the dispatch
-during the band walk and the lane overlap described in the unit documents,
-synthesized the same way from that commit with those changes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Macros
-     - Area (mm²)
-     - Worst setup slack (ns)
-   * - ``hd_lane``
-     - 198,138
-     - 27,664
-     - 24
-     - 5.46
-     - 0.27
-   * - ``hd_ctrl``
-     - 77,672
-     - 13,645
-     - 1
-     - 1.57
-     - not reached
-   * - ``hd_axi_rd_arb`` (port A)
-     - 264
-     - 57
-     - 0
-     - 0.00
-     - 7.86
-   * - ``hd_quant`` with the changes
-     - 63,919
-     - 14,967
-     - 4
-     - 1.74
-     - 2.49
-   * - ``hd_cbsched`` with the changes
-     - 70,908
-     - 14,476
-     - 10
-     - 2.16
-     - 3.77
-
-Keeping the hierarchy costs the lane about 13% of its cells (198,138
-against 175,300 standard cells flat), because constants and unused outputs
-are no longer propagated across sub-unit boundaries. ``hd_ctrl`` grows by
-less than 1%. ``hd_quant`` grows by about 5,400 flops for the second bank of
-its band and ROI rectangle tables, which are held in flops.
-
-The sub-units of the lane are listed below, from ``subunits.txt``. They show
-where the lane's cells go against its budget of 60,000.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Sub-unit
-     - Instances
-     - Cells
-     - Flops
-     - Macros
-   * - ``u_bpc.g_pass[*].u_pass``
-     - 3
-     - 71,198
-     - 4,644
-     - 0
-   * - ``u_bpc.g_bank[*].u_eta`` (state memory in flops)
-     - 8
-     - 50,951
-     - 10,320
-     - 0
-   * - ``u_bpc.u_summary``
-     - 1
-     - 13,454
-     - 3,264
-     - 0
-   * - rest of ``u_bpc``
-     - 1
-     - 17,472
-     - 443
-     - 16
-   * - ``u_rdhull``
-     - 1
-     - 22,725
-     - 4,443
-     - 8
-   * - ``u_mq``
-     - 1
-     - 12,192
-     - 1,734
-     - 0
-   * - ``u_wr``
-     - 1
-     - 9,779
-     - 2,639
-     - 0
-   * - ``hd_lane`` own logic
-     - 1
-     - 367
-     - 177
-     - 0
-
-The worst setup path of the lane starts at the read of ``u_rdhull.u_dists``
-and ends at ``u_rdhull.state[3]``, 51 gate levels, and now meets the clock
-by 0.27 ns. Its hold slack before the clock tree is -0.92 ns, left to hold
-repair as in section 4.3.
-
-The whole-encoder figures (cells, flops and macros of the default build by
-unit, and the worst paths between units) need every unit and were not
-reached. The flow was checked on its parts: the glue of ``hd_top`` maps to
-no standard cell with its 28 unit instances as black boxes, and OpenSTA
-links the glue with a buffered unit netlist and times the paths through it.
+The lane (102,431 cells) and with it the default build (2,387,475 cells)
+are over their cell budgets, which ``make synth`` also reports as failures.
 
 5. Layout
 =========

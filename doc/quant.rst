@@ -236,7 +236,7 @@ quant`` and pass. The results are listed below.
      - pass
 
 This version of the unit has not been run at the top level. Its synthesis
-result is given in Hoddesdon-J2K Implementation, section 4.5.
+result is given in Hoddesdon-J2K Implementation, sections 4.2 and 4.3.
 
 9. Limitations
 ==============

@@ -208,7 +208,7 @@ if "top" in units:
         hierarchy = Hierarchy(build / unit / "stat.json")
         tops = [m for m in hierarchy.modules if "$" not in m]
         sizes[unit] = hierarchy.totals(tops[0])
-    print("\nDefault build hd_top, assembled from the unit netlists")
+    print("\nDefault build hd_top by unit, timed from the unit models")
     print(f"{'unit':10} {'count':>5} {'cells':>9} {'flops':>8} {'macros':>6} {'area mm2':>9}")
     total = [glue[0], glue[1], glue[2], glue[3]]
     for unit, (cells, flops, macros, area) in sizes.items():

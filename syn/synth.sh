@@ -164,6 +164,10 @@ run_unit() {
     echo "synth: timing failed on $unit, see $dir/timing.log" >&2
     return 1
   }
+  [ -s "$dir/model.lib" ] || {
+    echo "synth: no timing model of $unit, see $dir/timing.log" >&2
+    return 1
+  }
   echo "synth: $unit done"
 }
 
@@ -172,21 +176,25 @@ run_unit() {
 # -----------------------------------------------------------------------------
 
 # Each unit is mapped once. The glue of hd_top is mapped with every unit as
-# a black box, and all sixteen lanes instantiate the one lane netlist, whose
-# parameters differ only in LANE_ID, which no lane logic reads. The top
-# netlist is then timed flat from the buffered unit netlists.
+# a black box, and all sixteen lanes instantiate the one lane cell, whose
+# parameters differ only in LANE_ID, which no lane logic reads. The glue is
+# then timed with every unit replaced by its extracted timing model, because
+# the flat netlist of about three million cells does not fit the memory of
+# one tool run. Paths inside a unit are covered by the unit's own timing.
 run_top() {
   local dir=$build/top
   local unit
   local map=""
   mkdir -p "$dir"
-  rm -f "$dir/glue.v" "$dir/timing.log"
+  rm -f "$dir/glue.v" "$dir/glue_models.v" "$dir/timing.log"
 
+  local models=""
   for unit in "${unit_list[@]}"; do
-    [ -s "$build/$unit/repaired.v" ] || fail "top needs the timed netlist of $unit"
+    [ -s "$build/$unit/model.lib" ] || fail "top needs the timing model of $unit"
+    models+=" $build/$unit/model.lib"
   done
 
-  # Unit instance types in hd_top, each mapped to its unit netlist
+  # Unit instance types in hd_top, each mapped to its unit cell
   local cell_type
   while read -r cell_type; do
     local mapped=""
@@ -224,19 +232,17 @@ run_top() {
     tee -q -o $dir/stat.json stat -json -top hd_top $stat_liberty; \
     write_verilog -noattr -noexpr $dir/glue.v" > /dev/null || fail "yosys failed on the top glue, see $dir/yosys.log"
 
-  local netlists="$dir/glue.v"
-  for unit in "${unit_list[@]}"; do
-    netlists+=" $build/$unit/repaired.v"
-  done
+  # Interface array ports are renamed as in the unit models (timing.tcl).
+  sed -E 's/\\([A-Za-z_][A-Za-z0-9_]*)\[([0-9]+)\]\./\\\1_\2_./g' "$dir/glue.v" > "$dir/glue_models.v"
 
-  TIMING_TOP=hd_top TIMING_NETLIST="$netlists" TIMING_SDC=syn/hd_syn.sdc \
-    TIMING_LIBS="$stdcell_lib ${macro_libs[*]}" \
+  TIMING_TOP=hd_top TIMING_NETLIST="$dir/glue_models.v" TIMING_SDC=syn/hd_syn.sdc \
+    TIMING_LIBS="$stdcell_lib ${macro_libs[*]}$models" \
     sta -no_init -no_splash -threads 1 -exit syn/timing_top.tcl > "$dir/timing.log" 2>&1 ||
     fail "timing failed on top, see $dir/timing.log"
 
-  # A unit that did not link would be timed as an empty black box.
+  # A unit without its model would be timed as an empty black box.
   if grep -E "Creating black box|port .* not found" "$dir/timing.log" > /dev/null; then
-    fail "a unit netlist did not link into hd_top, see $dir/timing.log"
+    fail "a unit model did not link into hd_top, see $dir/timing.log"
   fi
   echo "synth: top done"
 }

@@ -27,9 +27,27 @@ read_sdc $::env(TIMING_SDC)
 set_max_fanout 16 [current_design]
 repair_design -pre_placement
 
-# The buffered netlist is what the whole-encoder timing assembles.
+# The buffered netlist is kept, and its extracted timing model stands in
+# for the unit in the timing of the whole encoder.
 if {[info exists ::env(TIMING_REPAIRED)]} {
   write_verilog $::env(TIMING_REPAIRED)
+  set model [file join [file dirname $::env(TIMING_REPAIRED)] model.lib]
+  if {[catch {write_timing_model -library_name $::env(TIMING_TOP)_model \
+                -cell_name $::env(TIMING_TOP) $model} message]} {
+    file delete -force $model
+    puts "model: $message"
+  } else {
+    # Ports of interface arrays (lanes\[0\].blk) are written with escaped
+    # brackets, which the Liberty reader refuses in a bus type. They become
+    # lanes_0_.blk here and in the glue netlist of the whole encoder.
+    set file [open $model r]
+    set text [read $file]
+    close $file
+    regsub -all {([A-Za-z_][A-Za-z0-9_]*)\\\[([0-9]+)\\\]\.} $text {\1_\2_.} text
+    set file [open $model w]
+    puts -nonewline $file $text
+    close $file
+  }
 }
 
 # -----------------------------------------------------------------------------

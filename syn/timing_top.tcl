@@ -1,10 +1,10 @@
 # =============================================================================
 # timing_top.tcl
-# Slow-corner timing of the assembled encoder netlist
+# Slow-corner timing of the encoder from unit timing models
 # =============================================================================
 
 # -----------------------------------------------------------------------------
-# Libraries and netlists
+# Libraries, unit models and glue
 # -----------------------------------------------------------------------------
 
 foreach lib $::env(TIMING_LIBS) {
@@ -20,8 +20,9 @@ read_sdc $::env(TIMING_SDC)
 # Reports
 # -----------------------------------------------------------------------------
 
-# Unit netlists arrive buffered from their own timing runs. Only the nets
-# between units are left as written, and each drives a few unit ports.
+# Each unit is one cell of its extracted model, so the paths reported here
+# are those that cross a unit boundary or reach a top-level port. The nets
+# between units carry the pin loads of the models and no wire.
 puts "==== setup"
 report_checks -path_delay max -group_path_count 1 -digits 3 -fields {fanout}
 puts "==== hold"
@@ -31,15 +32,16 @@ report_worst_slack -max -digits 3
 report_worst_slack -min -digits 3
 report_tns -digits 3
 
-# Flops carry their register name on the output net, not on the instance.
+# A path starts or ends at a pin of a unit model, a top-level port or a
+# glue flop, which carries its register name on its output net.
 proc register_name {pin} {
   set name [get_full_name $pin]
   if {[get_ports -quiet $name] != ""} {
     return $name
   }
   set cell [get_cells -quiet -of_objects $pin]
-  if {[string match RM_IHPSG13_* [get_name [lindex [get_lib_cells -of_objects $cell] 0]]]} {
-    return [get_full_name $cell]
+  if {![string match sg13g2_* [get_name [lindex [get_lib_cells -of_objects $cell] 0]]]} {
+    return $name
   }
   set outputs [get_pins -quiet -of_objects $cell -filter "direction == output"]
   if {[llength $outputs] == 0} {
@@ -48,14 +50,18 @@ proc register_name {pin} {
   return [get_full_name [get_nets -of_objects [lindex $outputs 0]]]
 }
 
+# The clock pin of a unit model is skipped, so that a path is named by the
+# unit output it leaves from.
 proc launch_pin {path} {
   global clock_port
-  foreach pin [lreverse [[$path path] pins]] {
-    if {[get_full_name $pin] ne $clock_port} {
-      return $pin
-    }
+  set pins [lreverse [[$path path] pins]]
+  if {[get_full_name [lindex $pins 0]] eq $clock_port} {
+    set pins [lrange $pins 1 end]
   }
-  return ""
+  if {[string match */clk [get_full_name [lindex $pins 0]]] && [llength $pins] > 1} {
+    return [lindex $pins 1]
+  }
+  return [lindex $pins 0]
 }
 
 # The worst path to each of the worst endpoints, one line each

@@ -150,18 +150,12 @@ module hd_cbsched_formal
     end
   end
 
-  // The flush also lasts until no read address is offered and every read has
-  // returned, as hd_ctrl waits for an idle port A arbiter before it ends the
-  // abort. A shorter flush lets the fetch finish a stale block into a lane.
-  logic ar_offered_q = 1'b0;
-
-  always_ff @(posedge clk) begin
-    ar_offered_q <= axi.arvalid;
-  end
-
+  // The flush also lasts until every read has returned, as hd_ctrl waits for
+  // an idle port A arbiter before it ends the abort. A read address may still
+  // be offered when it ends, and the fetch must drop that burst.
   always_comb begin
     if (flush_history[0] && !flush) begin
-      assume (outstanding == '0 && !ar_offered_q);
+      assume (outstanding == '0);
     end
   end
 

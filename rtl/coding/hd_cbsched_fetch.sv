@@ -37,6 +37,7 @@ module hd_cbsched_fetch
     logic [LANE_IDX_W-1:0] lane;
     logic [9:0]            beat;
     logic                  block_end;
+    logic                  drop;
   } burst_t;
 
   logic live;
@@ -61,6 +62,7 @@ module hd_cbsched_fetch
   // as one run. A narrower block is read row by row to skip the unused words.
   logic                    busy;
   logic                    ar_hold;
+  logic                    stale;
   logic   [LANE_IDX_W-1:0] lane;
   logic   [    ADDR_W-1:0] base;
   logic   [           6:0] rows_left;
@@ -108,6 +110,7 @@ module hd_cbsched_fetch
     burst_in.lane      = lane;
     burst_in.beat      = row_start + 10'(done_beats);
     burst_in.block_end = last_burst;
+    burst_in.drop      = stale;
   end
 
   always_ff @(posedge clk) begin
@@ -118,12 +121,22 @@ module hd_cbsched_fetch
     end
   end
 
+  // An address still offered when a flush ends is sent afterwards. Its burst
+  // is marked so that the data is dropped, and the block ends with it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ar_fire) begin
+      stale <= 1'b0;
+    end else if (flush && axi.arvalid) begin
+      stale <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || (flush && !axi.arvalid)) begin
       busy <= 1'b0;
     end else if (req_valid && req_ready) begin
       busy <= 1'b1;
-    end else if (ar_fire && last_burst) begin
+    end else if (ar_fire && (last_burst || stale)) begin
       busy <= 1'b0;
     end
   end
@@ -200,10 +213,10 @@ module hd_cbsched_fetch
       fill_done  <= 1'b0;
     end else begin
       fill_valid <= '0;
-      if (r_fire && head_valid) begin
+      if (r_fire && head_valid && !head.drop) begin
         fill_valid[head.lane] <= 1'b1;
       end
-      fill_done <= head_pop && head_valid && head.block_end;
+      fill_done <= head_pop && head_valid && head.block_end && !head.drop;
     end
   end
 

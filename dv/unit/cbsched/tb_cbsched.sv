@@ -356,7 +356,18 @@ module tb_cbsched #(
     longint      due;
     logic [31:0] addr;
     int          beats;
+    bit          stale;
   } rd_t;
+
+  // With flush_offered the slave takes no address around a flush, so the
+  // flush ends with a block address still offered. That burst is answered
+  // later with a marker word that must never reach a lane.
+  localparam logic [31:0] STALE_WORD = 32'hBAD0_F1A5;
+
+  int flush_offered = 0;
+  bit ar_held = 1'b0;
+  bit stale_offer = 1'b0;
+  int stale_taken = 0;
 
   rd_t rd_queue[$];
   logic ar_waiting;
@@ -389,6 +400,7 @@ module tb_cbsched #(
         int  k;
         rd.addr  = axi.araddr;
         rd.beats = axi.arlen + 1;
+        rd.stale = stale_offer;
         rd.due   = cycle + read_latency + $urandom_range(0, 20);
         if (rd_queue.size() > 0 && rd.due < rd_queue[$].due) rd.due = rd_queue[$].due;
         if (rd.addr[3:0] != 0) fail("unaligned ARADDR");
@@ -396,17 +408,22 @@ module tb_cbsched #(
         if ((rd.addr >> 12) != ((rd.addr + rd.beats * 16 - 1) >> 12)) fail("read crosses 4 KB");
         i = tile_of_addr(rd.addr);
         if (flush && !ar_waiting) fail("read started during a flush");
-        if (i < 0) fail("read outside every coefficient area");
-        k = (rd.addr - tile_list[i].layout.base) / tile_list[i].layout.coef_stride;
-        if (tile_of_addr(
-                rd.addr + rd.beats * 16 - 1
-            ) != i || (rd.addr + rd.beats * 16 - 1 - tile_list[i].layout.base) /
-                tile_list[i].layout.coef_stride != k)
-          fail("read spans two blocks");
-        if (!reported[i].exists(
-                tile_list[i].block_band[k]
-            ) || reported[i][tile_list[i].block_band[k]] <= tile_list[i].block_row[k])
-          fail("block read before its row was reported");
+        if (stale_offer) begin
+          stale_offer = 1'b0;
+          stale_taken++;
+        end else begin
+          if (i < 0) fail("read outside every coefficient area");
+          k = (rd.addr - tile_list[i].layout.base) / tile_list[i].layout.coef_stride;
+          if (tile_of_addr(
+                  rd.addr + rd.beats * 16 - 1
+              ) != i || (rd.addr + rd.beats * 16 - 1 - tile_list[i].layout.base) /
+                  tile_list[i].layout.coef_stride != k)
+            fail("read spans two blocks");
+          if (!reported[i].exists(
+                  tile_list[i].block_band[k]
+              ) || reported[i][tile_list[i].block_band[k]] <= tile_list[i].block_row[k])
+            fail("block read before its row was reported");
+        end
         rd_queue.push_back(rd);
         rd_outstanding++;
         if (rd_outstanding > 8) fail("more than 8 reads outstanding");
@@ -420,11 +437,12 @@ module tb_cbsched #(
           rd_outstanding--;
         end
       end
-      axi.arready <= ($urandom_range(0, 3) != 0);
+      axi.arready <= !ar_held && ($urandom_range(0, 3) != 0);
       if (rd_queue.size() > 0 && rd_queue[0].due <= cycle) begin
         automatic logic [31:0] addr = rd_queue[0].addr + 16 * rd_beat;
         axi.rvalid <= 1'b1;
-        for (int w = 0; w < 4; w++) axi.rdata[32*w+:32] <= mem_word(addr + 4 * w);
+        for (int w = 0; w < 4; w++)
+        axi.rdata[32*w+:32] <= rd_queue[0].stale ? STALE_WORD : mem_word(addr + 4 * w);
         axi.rlast <= (rd_beat == rd_queue[0].beats - 1);
         axi.rresp <= AXI_RESP_OKAY;
       end else begin
@@ -549,6 +567,8 @@ module tb_cbsched #(
     always @(posedge clk) begin
       if (rst_n && !flush && lanes[l].fill_valid) begin
         if (!lanes[l].idle) fail("fill while the lane is busy");
+        if (lanes[l].fill_data[31:0] == STALE_WORD)
+          fail("data of a burst offered across a flush reached a lane");
         if (in_flight != 0) early_fills++;
         lane_buffer[l][lanes[l].fill_addr] <= lanes[l].fill_data;
       end
@@ -655,6 +675,7 @@ module tb_cbsched #(
     void'($value$plusargs("overlap=%d", expect_overlap));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("flush_offered=%d", flush_offered));
     void'($value$plusargs("big_blocks=%d", big_blocks));
     void'($value$plusargs("early_release=%d", early_release));
     void'($value$plusargs("pipelined=%d", pipelined));
@@ -671,6 +692,10 @@ module tb_cbsched #(
     join_none
     if (reset_at > 0 || flush_at > 0) begin
       repeat ((reset_at > 0) ? reset_at : flush_at) @(posedge clk);
+      if (flush_offered) begin
+        ar_held = 1'b1;
+        do @(negedge clk); while (!(axi.arvalid && ar_waiting));
+      end
       disable fork;
       @(negedge clk);
       quiet_inputs();
@@ -687,8 +712,12 @@ module tb_cbsched #(
         do begin
           @(negedge clk);
           check_quiet("flush");
-        end while (rd_queue.size() != 0 || axi.arvalid);
+        end while (rd_queue.size() != 0 || (axi.arvalid && !flush_offered));
         repeat (3) @(negedge clk);
+        if (flush_offered) begin
+          if (!axi.arvalid) fail("no block address offered when the flush ended");
+          stale_offer = 1'b1;
+        end
       end
       $display("restart after %s at cycle %0d with %0d tiles done",
                (reset_at > 0) ? "reset" : "flush", cycle, tiles_done);
@@ -700,6 +729,10 @@ module tb_cbsched #(
       rst_n   = 1'b1;
       flush   = 1'b0;
       restart = 1'b0;
+      if (flush_offered) begin
+        repeat (20) @(negedge clk);
+        ar_held = 1'b0;
+      end
       fork
         drive_jobs();
         drive_reports();
@@ -722,6 +755,8 @@ module tb_cbsched #(
       fail("no block was fetched while its lane finished another");
     if (pipelined && two_started == 0) fail("no lane held two started blocks");
     if (expect_walk_rows && walk_rows == 0) fail("no block row was taken during its band walk");
+    if (flush_offered && stale_taken != 1)
+      fail("the address offered across the flush was not sent");
     $display("tiles %0d, blocks %0d, early starts %0d, reorder buffer full %0d, cycles %0d", tiles,
              blocks_started, overlap, rob_full_cycles, cycle);
     $display("beats filled during coding %0d, starts with two blocks in a lane %0d", early_fills,
