@@ -27,7 +27,7 @@ all: ci
 # even when a test fails, so the figure is always in the log.
 ci:
 	$(MAKE) -j 4 lint elab formal
-	$(MAKE) mutants
+	$(MAKE) mutants COVERAGE=1
 	$(MAKE) test COVERAGE=1; status=$$?; $(MAKE) coverage && exit $$status
 
 # -----------------------------------------------------------------------------
@@ -69,7 +69,8 @@ coverage:
 	python3 scripts/coverage.py --build $(TEST_BUILD)
 
 # Target-tile throughput and MQ busy figures (outside CI): lossless with one
-# layer, 9/7 with sixteen budgeted layers, and 9/7 with 32x32 blocks
+# layer, 9/7 with sixteen budgeted layers, 9/7 with 32x32 blocks, and the
+# period of back-to-back 64x64 tiles, lossless and 9/7
 perf:
 	python3 scripts/run_tests.py --list perf.list --jobs $(JOBS) --timeout 7200 --build $(TEST_BUILD)
 	@grep -h "PERF " $(TEST_BUILD)/top/perf_*.log
@@ -127,7 +128,7 @@ formal-%:
 MUTANT_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(COVERAGE),--coverage)
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout (outside CI)

@@ -970,16 +970,15 @@ class hd_tb_tests;
   // Performance
   // ---------------------------------------------------------------------------
 
-  // 256 x 256 three-component 12-bit tiles, five levels, measured after the
-  // first tile. The 9/7 case uses ICT, steps of one unit at the band's gain
-  // and sixteen budgeted layers spaced by about 0.4 octaves.
-  task run_perf(string name, bit lossy, int block_log2);
+  // Three-component 12-bit tiles (256 x 256 unless given), five levels,
+  // measured after the first tile. The 9/7 case uses ICT, steps of one unit
+  // at the band's gain and sixteen budgeted layers spaced by about 0.4 octaves.
+  task run_perf(string name, bit lossy, int block_log2, int tile_side = 256, int tile_count = 4);
     hd_tb_job jobs[$];
     hd_tb_entry entries[$];
     hd_tb_job base_job = lossless_job(name, 3, 12, 0, 5, block_log2, block_log2);
     hd_tb_image image;
     bit [31:0] cycles, coding, mq_active, lane_busy, tiles;
-    int tile_count = 4;
     real noise = 256.0;
     longint pairs = 0;
 
@@ -993,10 +992,10 @@ class hd_tb_tests;
     base_job.yosiz = 0;
     base_job.xtosiz = 0;
     base_job.ytosiz = 0;
-    base_job.xtsiz = 256;
-    base_job.ytsiz = 256;
-    base_job.xsiz = 256 * tile_count;
-    base_job.ysiz = 256;
+    base_job.xtsiz = tile_side;
+    base_job.ytsiz = tile_side;
+    base_job.xsiz = tile_side * tile_count;
+    base_job.ysiz = tile_side;
     base_job.count_tiles();
     if (lossy) begin
       base_job.layers = 16;
@@ -1037,8 +1036,9 @@ class hd_tb_tests;
     env.regs.read(REG_PERF_LANE_BUSY, lane_busy);
     env.regs.read(REG_PERF_TILES, tiles);
     $display(
-        "PERF %s cycles_per_sample=%0.3f mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d",
+        "PERF %s cycles_per_sample=%0.3f tile_period=%0d mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d",
         name, real'(cycles) / (real'(base_job.samples()) * (tile_count - 1)),
+        cycles / (tile_count - 1),
         real'(mq_active) / (real'(coding) * env.limits.coders + 1e-9),
         real'(pairs) / (real'(base_job.samples()) * tile_count), tiles, coding, lane_busy);
     env.scoreboard.decode_image(name, image, entries);
@@ -1075,6 +1075,8 @@ class hd_tb_tests;
       "perf_lossless":     run_perf("perf_lossless", 0, 6);
       "perf_lossy":        run_perf("perf_lossy", 1, 6);
       "perf_cb32":         run_perf("perf_cb32", 1, 5);
+      "perf_small":        run_perf("perf_small", 0, 6, 64, 16);
+      "perf_small_lossy":  run_perf("perf_small_lossy", 1, 6, 64, 16);
       "model_ffmpeg":      test_model_ffmpeg();
       "model_decoders":    test_model_decoders();
       "constrained":       test_constrained();
