@@ -22,6 +22,7 @@ FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "result", 
 COPIED = ["rtl", "dv", "scripts", "sw"]
 TEST_TIMEOUT = 300
 LEFT_TAG = "# Left the table, line gone: "
+COVERAGE = False
 
 # -----------------------------------------------------------------------------
 # Units and candidate lines
@@ -275,8 +276,10 @@ def run_one(row):
     target.write_text("".join(lines))
     os.utime(target, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
 
+    # Coverage builds match the test builds, so ccache serves most of both
     proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "1",
-                           "--timeout", str(TEST_TIMEOUT)], cwd=copy, capture_output=True, text=True)
+                           "--timeout", str(TEST_TIMEOUT)] + (["--coverage"] if COVERAGE else []),
+                          cwd=copy, capture_output=True, text=True)
     (WORK / (row["id"] + ".log")).write_text(proc.stdout + proc.stderr)
     output = proc.stdout.splitlines()
     fails = [line for line in output if line.startswith("FAIL ")]
@@ -327,8 +330,11 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--control", type=int, default=-1, help="control-logic rows of a draw")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    parser.add_argument("--coverage", action="store_true", help="build the copies as make test COVERAGE=1 does")
     parser.add_argument("--jobs", type=int, default=2, choices=range(1, 5))
     opts = parser.parse_args()
+    global COVERAGE
+    COVERAGE = opts.coverage
     if opts.action == "draw":
         draw(opts.count, opts.control)
         return 0
