@@ -41,9 +41,11 @@ The block is coded in the following steps.
 1. The lane fills the coefficient banks while ``idle`` is high.
 2. After ``start_valid`` the summary scan reads every stripe group once, one
    group a clock, and records for each group of four columns of a stripe the
-   largest and the smallest significant-bit count of its samples. The largest
-   count of the block gives the zero bit-planes, which are reported with one
-   ``zero_planes_valid`` pulse at least a clock before the first symbol.
+   largest and the smallest significant-bit count of its samples. The counts
+   are registered once before they are stored, so the scan ends three clocks
+   after its last read. The largest count of the block gives the zero
+   bit-planes, which are reported with one ``zero_planes_valid`` pulse at
+   least a clock before the first symbol.
 3. The cleanup engine codes the top plane alone. Every later plane starts all
    three engines.
 4. After the last pass end the coder sends ``SYM_BLOCK_END`` and returns to
@@ -122,9 +124,9 @@ The memories of one coder are listed below for the default build.
        four visited flags and a plane tag)
      - ``hd_ram_1p``
    * - Stripe summary
-     - 16 words of 192 bits (largest and smallest count of 16 groups), in
-       flops
-     - ``hd_ram_2p``
+     - 64 words of 192 bits, of which 16 are used (largest and smallest
+       count of 16 groups), three 64 x 64 macros
+     - ``hd_ram_1p``
 
 A fill beat ``a`` is stored in bank ``(a[2:0] + a[5:3] + a[8:6] + a[9]) mod 8``
 at word ``a >> 3``. The row stride is not known during the fill, so the bank
@@ -149,12 +151,22 @@ flags, which are never older than the gating rules below require.
 
 The banks return coefficient words, and each of the 32 words is decoded once
 into the sample fields that the engines use (significance before the plane,
-the bit of the plane, refinement, sign and the distortion index), with the
-plane masks of the plane last started. Every engine that reads is in that
+the bit of the plane, refinement, sign and the distortion index) for the
+plane last started. One right shift of the magnitude, by the plane for a
+background sample and by the plane less the ROI shift for an ROI sample,
+places the plane bit at bit 5 with the five bits below it. The low six bits
+are the distortion index, and significance before the plane and refinement
+are ORs of the bits above. An ROI sample in a plane below the ROI shift has
+no plane bit and counts as significant and refined when its magnitude is not
+zero, except that in the plane just below the shift it is refined only when
+its magnitude is above one. Every engine that reads is in that
 plane, because a plane starts only after the passes of the plane before have
 made their last reads (section 5). The checker asserts both rules. The
-stripe summary is collected over the groups of a stripe and written as one
-word, so it needs no write mask.
+stripe summary is written only during the scan and read only while the block
+is coded, so one port serves both. It is collected over the groups of a
+stripe and written as one word. With 16 stripes it is declared at the depth
+of the 64-word macro, because three such macros take 151,487 square microns
+against 290,131 for the same summary in flops (``syn/synth.sh lane``).
 
 Each pass engine reads whole groups (four columns, six rows) and keeps three
 decoded groups in its window: the group before the current one, the current
@@ -372,8 +384,9 @@ the default one, one with ``QUEUE_DEPTH`` of 1, and one with ``CB_MAX_LOG2``
 of 4. Blocks are also abandoned by ``flush`` or reset in mid-block, and the
 next fill starts in the first clock after. The checkers bound into the design
 assert the stream handshakes, the zero bit-plane order, the lag of every
-coded column, that no bank is read in a clock in which it is written, and
-that every engine that reads is in the plane last started.
+coded column, that no bank is read in a clock in which it is written, that
+every engine that reads is in the plane last started, and that the stripe
+summary is never read and written in one clock.
 
 The measured figures are listed below. They come from the tests
 ``bpc_dense_s10``, ``bpc_bright_s9`` and ``bpc_width_s12`` of ``make test
@@ -421,30 +434,62 @@ section 11.
 11. Area and Timing
 ===================
 
-The coder was synthesized inside one lane by ``syn/synth.sh lane`` (the run
-that ``make synth`` makes for every unit), and again with the hierarchy kept
-so that each sub-unit is counted on its own. Cell counts are standard cells
-including flops, with the SRAM macros left out. The figures are listed below.
+The coder is synthesized inside one lane by ``syn/synth.sh lane``, which
+keeps the hierarchy so that each sub-unit is counted on its own. Cell counts
+are standard cells including flops, with the SRAM macros left out. The
+coder of this revision and the one before it, each run once by that script,
+give the figures below.
 
 .. list-table::
    :header-rows: 1
 
    * - Sub-unit
-     - Flops
-   * - Pass engines, each with its skip and emit modules
-     - 1,320 to 1,444
+     - Cells before
+     - Cells now
+     - Flops now
+   * - Pass engines, three, with their skip, emit and column modules
+     - 33,328
+     - 33,504
+     - 4,099
    * - Stripe summary
-     - 3,264
+     - 13,438
+     - 3 (three macros)
+     - 0
    * - Symbol queues, three
+     - 1,101
+     - 1,101
      - 294
    * - Bank decode, arbiter, summary scan and drain
-     - 515
+     - 27,517
+     - 18,323
+     - 363
+   * - ``hd_bpc``
+     - 75,408
+     - 52,955
+     - 4,756
 
-The whole lane with this coder and the other lane units unchanged
-synthesizes to 108,421 cells and 15,407 flops in ``syn/synth.sh lane``,
-against a budget of 60,000 cells a lane, so the budget is not met. The
-worst setup path at 64 MHz and the slow corner fails by 0.44 ns (hold by
-0.92 ns before placement). It runs from a coefficient bank (5.2 ns clock to
-output) through the summary scan, whose level thermometers are a chain of
-OR gates, into the register of the top plane. A register stage between the
-bank and the level logic of the scan would remove it and has not been built.
+The reductions come from four changes. The stripe summary moved from flops
+into three 64 x 64 macros (section 3). Each of the 32 bank samples is decoded
+by one shift instead of three masked ORs and a second shift, and the plane
+register holds two shift amounts instead of six 30-bit masks. The summary
+scan merges ROI samples apart from the others and shifts the merged codes
+once instead of shifting the code of every sample. The visited-flag writes
+leave the fill data on the masked coefficient bits, which removes a 128-bit
+mux from every bank.
+
+The worst path of the revision before ran from a coefficient bank (5.2 ns
+clock to output) through the summary scan into the register of the top
+plane. It failed by 0.44 ns in the run that found it and met the clock with
+1.61 ns to spare when the unchanged RTL was run again for this revision,
+because the mapping differs from run to run. The counts of the scan now
+pass through a register before the compare with the top plane and the
+summary line, which takes both off the bank path. The worst setup path of
+this revision runs from a coefficient bank into that register (``save_max``),
+through 22 gates, with 3.33 ns of slack at 64 MHz and the slow corner before
+placement. Hold fails by 0.93 ns before placement, as before, on paths that
+the clock tree and hold repair of the layout must fix.
+
+The budget of 60,000 cells is set for the whole lane, of which this coder
+takes 52,955 cells. The parts that remain largest are listed in
+Hoddesdon-J2K Block-Coding Lane Units, section 8.
+

@@ -68,9 +68,9 @@ The assumptions on the inputs are listed below.
    * - ``rst_n``
      - Low in the first clock, and every reset lasts at least two clocks
    * - ``flush``
-     - Lasts at least two clocks, and ends only when no read address is
-       offered and no read is outstanding, as ``hd_ctrl`` ends its drain
-       only with an idle port A arbiter
+     - Lasts at least two clocks, and ends only when no read is
+       outstanding, as ``hd_ctrl`` ends its drain only with an idle port A
+       arbiter. A read address may still be offered when it ends
    * - ``job``, ``rowrdy``
      - Free, with a slot number below three
    * - Read slave
@@ -235,6 +235,21 @@ byte is reached within that depth. The stuffing rule is therefore covered in
 full only by simulation (``dv/unit/mq``), where ``a_no_marker`` runs on
 every test.
 
+The ``bmc`` task was also run by hand with its depth raised to 40, on the
+coder as it was before its pass-length entries stopped holding N + 2
+(Hoddesdon-J2K Block-Coding Lane Units, section 2.3). It passed 15 clocks
+(frames 0 to 14) in 65 minutes of solver time, each clock taking about twice
+as long as the one before, and it was stopped 30 minutes later without
+finishing the next clock. The stuffing rule is therefore proved to a depth
+of 15 clocks from reset on that revision, and to 12 clocks on this one.
+
+An induction needs helper invariants that bound ``C`` while the buffered
+byte is 0xFF, of the form C + A < 2^(27 - CT) + 2^(24 - CT), and a bound on
+``C`` after a 0xFF has left. ``A`` moves on in the interval stage one item
+ahead of the code stage, so these invariants need the ``A`` of the item last
+taken by the code stage, which the coder does not keep. They have not been
+written.
+
 4. Results
 ==========
 
@@ -268,13 +283,17 @@ of a file is its wall-clock time from start to exit code.
    * - ``mq.sby``
      - ``prove``
      - pass (``abc pdr``)
-     - 2 min 37 s
-     - 2 min 38 s
+     - 20 min 54 s
+     - 20 min 55 s
    * - ``mq.sby``
      - ``bmc``
      - pass to 12 clocks
-     - 2 min
+     - 5 min 15 s
      -
+
+The ``mq.sby`` rows come from a later run than the others, made with a
+load average near 20 on the machine, in which the two tasks used 4 min 31 s
+and 60 s of CPU time.
 
 The scheduler's ``prove`` task was also run by hand with four lanes
 (``-G NUM_CODERS=4``) and passes. Sixteen lanes were not run.
@@ -306,8 +325,9 @@ shipped system, but each one is a limit of a unit or of its checker.
        after it, and finishes the stale block. Its last beat starts the new
        queue head, and the remaining beats are written into that coding lane
        (``a_fill_idle``, depth 20).
-     - The flush is assumed to outlast every offered address, as the idle
-       condition of ``hd_axi_rd_arb`` ensures
+     - Fixed in the fetch, which marks that address stale and drops its
+       data. The proof now lets a flush end with an address offered, and the
+       earlier fetch fails it at depth 20.
    * - Four or more lanes
      - ``lane_refs`` in ``hd_cbsched_chk`` is three bits wide and wraps at
        eight queue references, so induction reached a state with one block

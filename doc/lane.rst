@@ -121,8 +121,8 @@ registers, without the carry of that add. The room left in the code-byte
 area is registered one clock late, with the byte of that clock taken off,
 and the pass-length queue sees each byte one clock after it leaves, to keep
 both compares off this path. A Yosys synthesis into generic two-input gates
-with ripple-carry adders gives 61 gate levels on this path. It has not been
-timed against the PDK yet.
+with ripple-carry adders gives 61 gate levels on this path. In the timed
+lane (section 8) it is not the worst path.
 
 The code stage holds its item in the cases listed below.
 
@@ -192,7 +192,10 @@ in pass order through the four steps of the encoder specification (N + 3,
 the minimum with L_end, the 0xFF step, the maximum with the previous
 length). Pass ends with the same N share one entry with a run count, so at
 most three entries wait for bytes and the coder never waits on its own
-later output.
+later output. An entry holds N
+but not N + 2. The index of the byte that leaves, the saved count and the
+closing length are each reduced by two once, and every entry compares its N
+with those values.
 
 The length stream to ``hd_rdhull`` carries one record per pass, including
 passes dropped by an area stop, and one last record per block with the kept
@@ -430,6 +433,119 @@ watchdog ends a hung test. The tests run by
        abandoned by a flush or a reset in mid-block, which run alone (6
        tests)
 
-All 30 tests passed at the time of writing. Throughput of the lane on the
-target tiles and the MQ busy figure are not measured here, because they
-depend on the scheduler and the tile.
+All 30 tests passed on this revision (``make test T=mq,rdhull,lane``), and
+so did the 34 tests of the lane testbench (``make test T=lane_tb``).
+Throughput of the lane on the target tiles and the MQ busy figure depend on
+the scheduler and the tile and are given in section 9.
+
+8. Area and Timing
+==================
+
+The lane is synthesized by ``syn/synth.sh lane`` (the run that ``make synth
+U=lane`` makes), which keeps the hierarchy below the lane, maps it to the
+slow-corner library of the PDK and times it at 64 MHz before placement, on
+data pins only. Cell counts are standard cells including flops, with the
+SRAM macros left out. The lane of this revision and the unchanged lane
+before it, each run once by that script, give the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Cells before
+     - Cells now
+     - Flops now
+   * - ``hd_bpc``
+     - 75,408
+     - 52,955
+     - 4,756
+   * - ``hd_mq``
+     - 12,267
+     - 11,054
+     - 1,550
+   * - ``hd_rdhull``
+     - 7,579
+     - 7,504
+     - 935
+   * - ``hd_lane_wr``
+     - 6,609
+     - 6,609
+     - 1,643
+   * - Owner and totals queues, glue
+     - 568
+     - 568
+     - 230
+   * - Lane
+     - 102,431
+     - 78,690
+     - 9,114
+
+The budget of 60,000 cells a lane is not met. The changes of this revision
+are given in Hoddesdon-J2K Bit-Plane Coder (hd_bpc), section 11, and in
+section 2.3.
+The largest remaining parts are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Cause
+   * - Pass engines of ``hd_bpc``, three
+     - 33,504
+     - Each keeps a window of 12 columns by 6 rows of 13-bit samples (4,099
+       flops in all) with its capture and shift muxes, and takes every
+       window row through an 8 to 1 mux from the banks.
+   * - ``hd_bpc`` around the engines
+     - 18,323
+     - 32 sample decoders at the banks, the summary scan over 16 words
+       picked from the banks, the bank arbiter and address muxes, and the
+       drain.
+   * - Pass-length entries of ``hd_mq``
+     - 6,147
+     - Eight entries, each with three 24-bit lengths and their compares.
+   * - Beat buffer of ``hd_lane_wr``
+     - 3,818
+     - Eight beats of 128 data and 16 strobe bits, in flops because the
+       smallest two-port macro takes more area.
+
+The worst setup path has 3.33 ns of slack at the slow corner. It runs from
+a coefficient bank of ``hd_bpc`` through the summary scan into its count
+register, through 22 gates. Hold fails by 0.93 ns before placement, which
+the clock tree and hold repair of the layout must fix.
+
+9. Throughput
+=============
+
+MQ busy on the target tiles is measured by the ``perf_lossless`` test of
+``make perf``. On this revision, run alone from the top-level build, it gave
+the figures below against a target of 75%. The 9/7 case with sixteen
+budgeted layers was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Lossless, one layer
+   * - MQ busy during block coding
+     - 74.3%
+   * - Lane busy during block coding
+     - 80.4%
+   * - Pairs taken in lane-busy clocks
+     - 92.4%
+   * - Tile period
+     - 0.875 cycles a sample
+   * - Pairs a sample
+     - 10.87
+
+The figure is mostly set outside the lane. Block-coding time counts every
+clock in which any lane holds a block, and every pair is coded once, so MQ
+busy is close to the pairs per sample divided by 16 times the cycles per
+sample of the tile period while the front stage sets that period. These
+figures bound it at 77.6%. Inside a lane the coder took a pair in 92% of the clocks of random
+blocks without stalls (``dv/unit/mq``), and the bit-plane coder sends 0.96
+symbols a clock on dense 64 x 64 blocks (``bpc_dense_s10``). A lane is also
+idle for the fill of its next block and the summary scan (one clock a
+group), at least 1,280 clocks for a 64 x 64 block against about 48,000
+clocks of coding at 11 pairs a sample.
+

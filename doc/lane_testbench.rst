@@ -383,67 +383,20 @@ The tests of ``tests.list`` are listed below. They run with
 7. Results
 ==========
 
-The tests below were built with the flags of ``scripts/run_tests.py`` from
-the committed RTL of the lane, without the lane changes then in progress in
-the working tree, and each test line was run on its own. The results are
-listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 15 50
-
-   * - Tests
-     - Result
-     - Note
-   * - ``lane_tb_sweep_s1``, ``lane_tb_style_all_s29``,
-       ``lane_tb_style_all_s30``
-     - pass
-     - Every shape and all 64 style combinations, 237 blocks
-   * - ``lane_tb_roi_max_s31``, ``lane_tb_roi_max_mix_s32``
-     - pass
-     - 16 blocks each, 1,184 passes each, up to 148 passes a block
-   * - ``lane_tb_t4_s33``, ``lane_tb_t4_mix_s34``
-     - pass
-     - Five stalls of 3,000 to 6,000 clocks each. The lane of this RTL
-       holds one block at a time, so the small blocks waited for the large
-       one to complete.
-   * - ``lane_tb_ff_mq_s63``, ``lane_tb_ff_raw_s64``, ``lane_tb_carry_s66``
-     - pass
-     - End kinds 0 to 3, 5 and 7 of section 3.5, and a carry into 0xFF
-   * - ``lane_tb_ff_raw_open_s65``
-     - fail
-     - Kind 4, the fault of ``lane_tb_raw_ff_s62`` (section 7.1)
-   * - ``lane_tb_ff_raw_pterm_s67``
-     - fail
-     - Kind 6 (section 7.1)
-
-The other lines of the list were not run for this revision of the document.
-The lane of the working tree, being reworked at the time to hold two
-blocks, passed ``lane_tb_sweep_s1``, ``lane_tb_t4_s33`` and
-``lane_tb_ff_mq_s63``.
+The whole list was run by ``make test T=lane_tb`` on the lane of this
+revision, which registers the counts of the summary scan, decodes samples
+by one shift, keeps the stripe summary in a one-port memory and stores only
+N in the pass-length entries. All 34 tests passed. The longest were
+``lane_tb_roi_max_mix_s32`` (68 s) and ``lane_tb_roi_max_s31`` (52 s), on a
+machine shared with other jobs.
 
 7.1 Known issues
 ----------------
 
-The failing tests stay in the list. They are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Failure
-   * - ``lane_tb_raw_ff_s62``, ``lane_tb_ff_raw_open_s65``
-     - The lane leaves a completed 0xFF out of N_p of a raw pass that does
-       not end a segment, so the pass length is one byte short (seed 65,
-       block 0, 12 x 12, Mb 9, style 0x29: pass 13 length 123 expected,
-       122 seen).
-   * - ``lane_tb_ff_raw_pterm_s67``
-     - Where a raw segment under predictable termination ends just after a
-       completed 0xFF, the lane keeps the 0xFF and adds a padded byte, and
-       the encoder specification (section 7) drops the 0xFF (seed 67,
-       block 0, 14 x 4 LH, Mb 14, style 0x11: final length 109 expected,
-       111 seen).
+No test of the list fails. The two faults that earlier revisions listed
+here, a completed 0xFF left out of N_p of a raw pass and a 0xFF kept at the
+end of a raw segment under predictable termination, are fixed in the lane
+(Hoddesdon-J2K Block-Coding Lane Units, sections 2.2 and 2.3).
 
 7.2 Not run
 -----------

@@ -25,7 +25,9 @@ bind hd_bpc hd_bpc_chk u_hd_bpc_chk (
     .progress         (progress),
     .next_plane       (next_plane),
     .bank_write       (bank_write),
-    .bank_read        (bank_read)
+    .bank_read        (bank_read),
+    .sum_rd_en        (sum_rd_en),
+    .sum_wr_en        (sum_wr_en)
 );
 
 bind hd_bpc_pass hd_bpc_pass_chk #(

@@ -28,7 +28,9 @@ module hd_bpc_chk
     input hd_bpc_progress_t [        2:0]               progress,
     input logic             [PLANE_W-1:0]               next_plane,
     input logic             [  BANKS-1:0]               bank_write,
-    input logic             [  BANKS-1:0]               bank_read
+    input logic             [  BANKS-1:0]               bank_read,
+    input logic                                         sum_rd_en,
+    input logic                                         sum_wr_en
 );
 
   default clocking cb @(posedge clk);
@@ -105,5 +107,9 @@ module hd_bpc_chk
 
   a_write_no_read :
   assert property ((bank_write & bank_read) == '0);
+
+  // the stripe summary has one port
+  a_summary_one_port :
+  assert property (!(sum_rd_en && sum_wr_en));
 
 endmodule

@@ -51,6 +51,7 @@ module hd_bpc
     BLK_IDLE,
     BLK_SCAN,
     BLK_SCAN_LAST,
+    BLK_SCAN_SAVE,
     BLK_PLANES,
     BLK_CODE
   } blk_state_e;
@@ -129,26 +130,31 @@ module hd_bpc
     end
   end
 
+  // The summary is written only while the block is scanned and read only
+  // while it is coded, so one port is enough. With 16 stripes it is declared
+  // at the depth of the 64-word macro, which is then smaller than the same
+  // bits in flops.
+  localparam int unsigned SUMMARY_DEPTH = (STRIPES_MAX >= 16) ? 64 : STRIPES_MAX;
+  localparam int unsigned SUMMARY_AW = $clog2(SUMMARY_DEPTH);
+
   logic                            sum_rd_en;
   logic [        STRIPE_IDX_W-1:0] sum_rd_addr;
   logic [GROUPS_MAX*SUMMARY_W-1:0] sum_rdata;
   logic                            sum_wr_en;
   logic [        STRIPE_IDX_W-1:0] sum_wr_addr;
   logic [GROUPS_MAX*SUMMARY_W-1:0] sum_wr_data;
-  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_wr_mask;
 
-  hd_ram_2p #(
+  hd_ram_1p #(
       .WIDTH(GROUPS_MAX * SUMMARY_W),
-      .DEPTH(STRIPES_MAX)
+      .DEPTH(SUMMARY_DEPTH)
   ) u_summary (
-      .clk    (clk),
-      .rd_en  (sum_rd_en),
-      .rd_addr(sum_rd_addr),
-      .rd_data(sum_rdata),
-      .wr_en  (sum_wr_en),
-      .wr_addr(sum_wr_addr),
-      .wr_data(sum_wr_data),
-      .wr_mask(sum_wr_mask)
+      .clk  (clk),
+      .en   (sum_rd_en || sum_wr_en),
+      .we   (sum_wr_en),
+      .addr (SUMMARY_AW'(sum_wr_en ? sum_wr_addr : sum_rd_addr)),
+      .wdata(sum_wr_data),
+      .wmask('1),
+      .rdata(sum_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -303,16 +309,21 @@ module hd_bpc
   // Summary scan
   // ---------------------------------------------------------------------------
 
-  logic [     7:0]              scan_stripe;
-  logic [     7:0]              scan_group;
-  logic                         scan_take;
-  logic [     7:0]              scan_stripe_q;
-  logic [     7:0]              scan_group_q;
-  logic [     3:0][ BANK_W-1:0] scan_bank;
-  logic [     3:0][ BANK_W-1:0] scan_bank_q;
-  logic [     3:0][ENTRY_W-1:0] scan_entry;
-  logic [NB_W-1:0]              scan_max;
-  logic [NB_W-1:0]              scan_min;
+  logic [             7:0]              scan_stripe;
+  logic [             7:0]              scan_group;
+  logic                                 scan_take;
+  logic [             7:0]              scan_stripe_q;
+  logic [             7:0]              scan_group_q;
+  logic [             3:0][ BANK_W-1:0] scan_bank;
+  logic [             3:0][ BANK_W-1:0] scan_bank_q;
+  logic [             3:0][ENTRY_W-1:0] scan_entry;
+  logic [        NB_W-1:0]              scan_max;
+  logic [        NB_W-1:0]              scan_min;
+  logic                                 save_take;
+  logic [STRIPE_IDX_W-1:0]              save_stripe;
+  logic [             7:0]              save_group;
+  logic [        NB_W-1:0]              save_max;
+  logic [        NB_W-1:0]              save_min;
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
@@ -324,37 +335,63 @@ module hd_bpc
   end
 
   // Counts are merged as thermometer codes, an OR for the largest and an AND
-  // for the smallest, to avoid a chain of sixteen comparators.
+  // for the smallest, to avoid a chain of sixteen comparators. ROI samples
+  // are merged apart and shifted once, which gives the same codes because a
+  // shift distributes over both.
   localparam int unsigned COUNT_MAX = (1 << NB_W) - 1;
 
+  logic [    MAG_W-1:0] bg_any;
+  logic [    MAG_W-1:0] bg_all;
+  logic [    MAG_W-1:0] roi_any;
+  logic [    MAG_W-1:0] roi_all;
+  logic                 bg_seen;
+  logic                 roi_seen;
   logic [COUNT_MAX-1:0] scan_any;
   logic [COUNT_MAX-1:0] scan_all;
 
   always_comb begin
-    scan_any = '0;
-    scan_all = '1;
+    bg_any   = '0;
+    bg_all   = '1;
+    roi_any  = '0;
+    roi_all  = '1;
+    bg_seen  = 1'b0;
+    roi_seen = 1'b0;
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 4; j++) begin
-        logic [   COEF_W-1:0] word;
-        logic [COUNT_MAX-1:0] levels;
-        logic [COUNT_MAX-1:0] below_shift;
-        logic                 in_block;
-        word   = coef_rdata[scan_bank_q[i]][32*j+:32];
-        levels = '0;
+        logic [COEF_W-1:0] word;
+        logic [ MAG_W-1:0] levels;
+        logic              in_block;
+        word = coef_rdata[scan_bank_q[i]][32*j+:32];
         for (int t = 0; t < MAG_W; t++) begin
           levels[t] = |(word[MAG_W-1:0] >> t);
         end
-        below_shift = ~({COUNT_MAX{1'b1}} << roi_shift);
-        if (word[COEF_ROI_BIT]) begin
-          levels = (levels << roi_shift) | (levels[0] ? below_shift : '0);
-        end
         in_block = (10'({scan_stripe_q, 2'b00}) + 10'(i) < 10'(height)) &&
             (10'({scan_group_q, 2'b00}) + 10'(j) < 10'(width));
-        if (in_block) begin
-          scan_any = scan_any | levels;
-          scan_all = scan_all & levels;
+        if (in_block && word[COEF_ROI_BIT]) begin
+          roi_any  = roi_any | levels;
+          roi_all  = roi_all & levels;
+          roi_seen = 1'b1;
+        end
+        if (in_block && !word[COEF_ROI_BIT]) begin
+          bg_any  = bg_any | levels;
+          bg_all  = bg_all & levels;
+          bg_seen = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    logic [COUNT_MAX-1:0] below_shift;
+    below_shift = ~({COUNT_MAX{1'b1}} << roi_shift);
+    scan_any = COUNT_MAX'(bg_any) | (COUNT_MAX'(roi_any) << roi_shift) |
+        (roi_any[0] ? below_shift : '0);
+    scan_all = '1;
+    if (bg_seen) begin
+      scan_all = scan_all & COUNT_MAX'(bg_all);
+    end
+    if (roi_seen) begin
+      scan_all = scan_all & ((COUNT_MAX'(roi_all) << roi_shift) | (roi_all[0] ? below_shift : '0));
     end
     scan_max = '0;
     scan_min = '0;
@@ -364,26 +401,34 @@ module hd_bpc
     end
   end
 
-  // The groups of a stripe are collected and written as one word, so the
-  // summary memory needs no write mask.
+  // The groups of a stripe are collected and written as one word
   logic [GROUPS_MAX*SUMMARY_W-1:0] sum_line;
   logic [GROUPS_MAX*SUMMARY_W-1:0] sum_line_next;
 
+  // The counts are registered before they reach the summary line and the top
+  // plane, because the bank macros' clock-to-output delay leaves no room for
+  // the compare behind the level logic.
+  always_ff @(posedge clk) begin
+    save_stripe <= STRIPE_IDX_W'(scan_stripe_q);
+    save_group  <= scan_group_q;
+    save_max    <= scan_max;
+    save_min    <= scan_min;
+  end
+
   always_comb begin
-    sum_line_next = (scan_group_q == '0) ? '0 : sum_line;
+    sum_line_next = (save_group == '0) ? '0 : sum_line;
     for (int g = 0; g < GROUPS_MAX; g++) begin
-      if (8'(g) == scan_group_q) begin
-        sum_line_next[g*SUMMARY_W+:SUMMARY_W] = {scan_max, scan_min};
+      if (8'(g) == save_group) begin
+        sum_line_next[g*SUMMARY_W+:SUMMARY_W] = {save_max, save_min};
       end
     end
-    sum_wr_en   = scan_take && (scan_group_q + 1'b1 == groups);
-    sum_wr_addr = STRIPE_IDX_W'(scan_stripe_q);
+    sum_wr_en   = save_take && (save_group + 1'b1 == groups);
+    sum_wr_addr = save_stripe;
     sum_wr_data = sum_line_next;
-    sum_wr_mask = '1;
   end
 
   always_ff @(posedge clk) begin
-    if (scan_take) begin
+    if (save_take) begin
       sum_line <= sum_line_next;
     end
   end
@@ -438,7 +483,8 @@ module hd_bpc
               bank_en[b]    = 1'b1;
               bank_we[b]    = 1'b1;
               bank_addr[b]  = eta_entry[PASS_SIG][i];
-              bank_wdata[b] = {eta_wdata[PASS_SIG][i], AXI_DATA_W'(0)};
+              // coefficient bits are masked off and keep the fill data
+              bank_wdata[b] = {eta_wdata[PASS_SIG][i], fill_data};
               bank_wmask[b] = {eta_wmask[PASS_SIG][i], AXI_DATA_W'(0)};
             end
           end
@@ -537,6 +583,7 @@ module hd_bpc
       scan_stripe       <= '0;
       scan_group        <= '0;
       scan_take         <= 1'b0;
+      save_take         <= 1'b0;
       top               <= '0;
       start_pending     <= '0;
       next_plane        <= '0;
@@ -550,6 +597,7 @@ module hd_bpc
     end else begin
       zero_planes_valid <= 1'b0;
       scan_take         <= (state == BLK_SCAN);
+      save_take         <= scan_take;
       start_pending     <= start_pending & ~engine_start_ready;
 
       case (state)
@@ -576,6 +624,10 @@ module hd_bpc
         end
 
         BLK_SCAN_LAST: begin
+          state <= BLK_SCAN_SAVE;
+        end
+
+        BLK_SCAN_SAVE: begin
           state <= BLK_PLANES;
         end
 
@@ -645,8 +697,8 @@ module hd_bpc
         default: state <= BLK_IDLE;
       endcase
 
-      if (scan_take && scan_max > top) begin
-        top <= scan_max;
+      if (save_take && save_max > top) begin
+        top <= save_max;
       end
     end
   end

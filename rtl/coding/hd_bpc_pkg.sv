@@ -59,17 +59,12 @@ package hd_bpc_pkg;
     logic            d;
   } hd_bpc_slot_t;
 
-  // Plane masks of one pass, for background and ROI samples
+  // Magnitude shifts of one plane, for background and ROI samples
   typedef struct packed {
-    logic [MAG_W-1:0] above_bg;
-    logic [MAG_W-1:0] above_roi;
-    logic [MAG_W-1:0] refined_bg;
-    logic [MAG_W-1:0] refined_roi;
-    logic [MAG_W-1:0] select_bg;
-    logic [MAG_W-1:0] select_roi;
     logic [PLANE_W-1:0] shift_bg;
     logic [PLANE_W-1:0] shift_roi;
-    logic roi_low;
+    logic               roi_low;
+    logic               roi_edge;
   } hd_bpc_masks_t;
 
   // Progress of a pass as seen by the passes behind it
@@ -95,59 +90,44 @@ package hd_bpc_pkg;
     return sum;
   endfunction
 
-  // Plane numbers are kept narrow and signed, so each mask bit is a small compare.
+  // Plane numbers are kept narrow and signed, so an ROI plane below the
+  // shift is a negative value.
   typedef logic signed [PLANE_W+1:0] hd_bpc_plane_t;
-
-  function automatic logic [MAG_W-1:0] mask_above(input hd_bpc_plane_t plane);
-    logic [MAG_W-1:0] mask;
-    for (int j = 0; j < MAG_W; j++) begin
-      mask[j] = (hd_bpc_plane_t'(j) > plane);
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [MAG_W-1:0] mask_select(input hd_bpc_plane_t plane);
-    logic [MAG_W-1:0] mask;
-    for (int j = 0; j < MAG_W; j++) begin
-      mask[j] = (hd_bpc_plane_t'(j) == plane);
-    end
-    return mask;
-  endfunction
 
   function automatic hd_bpc_masks_t plane_masks(input logic [PLANE_W-1:0] plane,
                                                 input logic [4:0] shift);
     hd_bpc_masks_t masks;
-    hd_bpc_plane_t plane_bg;
     hd_bpc_plane_t plane_roi;
-    plane_bg          = hd_bpc_plane_t'({2'b00, plane});
-    plane_roi         = plane_bg - hd_bpc_plane_t'({3'b000, shift});
-    masks.above_bg    = mask_above(plane_bg);
-    masks.above_roi   = mask_above(plane_roi);
-    masks.refined_bg  = mask_above(plane_bg + hd_bpc_plane_t'(1));
-    masks.refined_roi = mask_above(plane_roi + hd_bpc_plane_t'(1));
-    masks.select_bg   = mask_select(plane_bg);
-    masks.select_roi  = mask_select(plane_roi);
-    masks.shift_bg    = plane;
-    masks.shift_roi   = (plane_roi < 0) ? '0 : PLANE_W'(plane_roi);
-    masks.roi_low     = (plane_roi < 0);
+    plane_roi       = hd_bpc_plane_t'({2'b00, plane}) - hd_bpc_plane_t'({3'b000, shift});
+    masks.shift_bg  = plane;
+    masks.shift_roi = (plane_roi < 0) ? '0 : PLANE_W'(plane_roi);
+    masks.roi_low   = (plane_roi < 0);
+    masks.roi_edge  = (plane_roi == -1);
     return masks;
   endfunction
 
+  // One shift brings the plane bit of the coded magnitude to bit 5, with the
+  // five bits below it under it and everything above it above. An ROI sample
+  // in a plane below the shift has no plane bit and is significant before it
+  // when its magnitude is not zero.
   function automatic hd_bpc_sample_t decode(input logic [COEF_W-1:0] word, input logic valid,
                                             input hd_bpc_masks_t masks);
     hd_bpc_sample_t             sample;
     logic                       roi;
-    logic           [MAG_W-1:0] mag;
-    roi               = word[COEF_ROI_BIT];
-    mag               = word[MAG_W-1:0];
-    sample.valid      = valid;
-    sample.sig_before = valid && |(mag & (roi ? masks.above_roi : masks.above_bg));
-    sample.bit_now    = valid && |(mag & (roi ? masks.select_roi : masks.select_bg));
-    sample.refined    = valid && |(mag & (roi ? masks.refined_roi : masks.refined_bg));
-    sample.sign       = word[COEF_SIGN_BIT];
-    sample.eta        = 1'b0;
-    sample.no_dist    = roi && masks.roi_low;
-    sample.dist_index = 6'({mag, 5'd0} >> (roi ? masks.shift_roi : masks.shift_bg));
+    logic                       low;
+    logic           [MAG_W+4:0] aligned;
+    roi = word[COEF_ROI_BIT];
+    low = roi && masks.roi_low;
+    aligned = {word[MAG_W-1:0], 5'd0} >> (roi ? masks.shift_roi : masks.shift_bg);
+    sample.valid = valid;
+    sample.sig_before = valid && ((|aligned[MAG_W+4:6]) || (low && aligned[5]));
+    sample.bit_now = valid && aligned[5] && !low;
+    sample.refined    = valid && ((|aligned[MAG_W+4:7]) || (low && aligned[6]) ||
+                                  (low && !masks.roi_edge && aligned[5]));
+    sample.sign = word[COEF_SIGN_BIT];
+    sample.eta = 1'b0;
+    sample.no_dist = low;
+    sample.dist_index = aligned[5:0];
     return sample;
   endfunction
 

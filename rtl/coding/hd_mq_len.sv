@@ -56,7 +56,6 @@ module hd_mq_len
   logic       [PASS_W-1:0] entry_pass     [DEPTH];
   logic       [PASS_W-1:0] entry_runs     [DEPTH];
   logic       [ LEN_W-1:0] entry_count    [DEPTH];
-  logic       [ LEN_W-1:0] entry_target   [DEPTH];
   logic       [ DEPTH-1:0] entry_closed;
   logic       [ LEN_W-1:0] entry_rule     [DEPTH];
   logic       [ DEPTH-1:0] entry_seen;
@@ -87,6 +86,13 @@ module hd_mq_len
   logic                    head_stop_pass;
   logic       [ LEN_W-1:0] rule_length;
   hd_mq_len_t              head_result;
+  logic       [ LEN_W-1:0] byte_back;
+  logic                    rewind_short;
+  logic       [ LEN_W-1:0] rewind_back;
+  logic                    snap_short;
+  logic       [ LEN_W-1:0] snap_back;
+  logic                    close_short;
+  logic       [ LEN_W-1:0] close_back;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -155,6 +161,16 @@ module hd_mq_len
   assign close_count = stop_valid ? stop_count : push_count;
   assign close_ff    = byte_valid ? (byte_data == 8'hff) : last_ff;
 
+  // The third byte of an entry is at index N + 2. Every compare with it is
+  // made against the shared value less two, so no entry stores N + 2.
+  assign byte_back    = byte_index - LEN_W'(2);
+  assign rewind_short = rewind_count < LEN_W'(2);
+  assign rewind_back  = rewind_count - LEN_W'(2);
+  assign snap_short   = snap_count < LEN_W'(3);
+  assign snap_back    = snap_count - LEN_W'(2);
+  assign close_short  = close_count < LEN_W'(2);
+  assign close_back   = close_count - LEN_W'(2);
+
   // A byte is matched against every pass still waiting for it, and a segment
   // end or an area stop closes every open pass with its length.
   always_ff @(posedge clk) begin
@@ -164,7 +180,6 @@ module hd_mq_len
         entry_pass[i]     <= push_pass;
         entry_runs[i]     <= PASS_W'(1);
         entry_count[i]    <= push_count;
-        entry_target[i]   <= push_count + LEN_W'(2);
         entry_rule[i]     <= (push_kind == KIND_PASS) ? push_count + LEN_W'(3) : push_count;
         entry_seen[i]     <= 1'b0;
         entry_settled[i]  <= 1'b0;
@@ -182,22 +197,23 @@ module hd_mq_len
           entry_runs[i] <= entry_runs[i] - 1'b1;
         end
         // third byte out: N + 3, less one when that byte is 0xFF
-        if (byte_valid && !entry_closed[i] && entry_target[i] == byte_index) begin
+        if (byte_valid && !entry_closed[i] && entry_count[i] == byte_back) begin
           entry_seen[i] <= 1'b1;
-          entry_rule[i] <= (byte_data == 8'hff) ? entry_target[i] : entry_target[i] + 1'b1;
+          entry_rule[i] <= (byte_data == 8'hff) ? byte_index : byte_index + 1'b1;
         end
-        if (rewind_valid && entry_target[i] >= rewind_count) begin
+        if (rewind_valid && (rewind_short || entry_count[i] >= rewind_back)) begin
           entry_seen[i] <= 1'b0;
         end
-        entry_settled[i] <= entry_seen[i] && snap_valid && (snap_count > entry_target[i]) &&
-            !(rewind_valid && entry_target[i] >= rewind_count);
+        entry_settled[i] <= entry_seen[i] && snap_valid && !snap_short &&
+            (entry_count[i] < snap_back) &&
+            !(rewind_valid && (rewind_short || entry_count[i] >= rewind_back));
 
         // a segment end shorter than N + 3 sets the length, again less one
         // when its last byte is 0xFF
         if (entry_valid[i] && !entry_closed[i] &&
             ((push && push_kind == KIND_TERM) || stop_valid)) begin
           entry_closed[i] <= 1'b1;
-          if (close_count <= entry_target[i]) begin
+          if (close_short || close_back <= entry_count[i]) begin
             entry_rule[i] <= (close_count > LEN_W'(1) && close_ff) ? close_count - 1'b1 :
                 close_count;
           end
