@@ -83,8 +83,8 @@ has not been run, is open, and the known-issues list carries it.
      - high
      - On-chip pass cache of 4,096 entries read four a clock, and three
        tile slots.
-     - ``make perf`` on the target tiles with 9/7 and sixteen layers
-       (planned; only the lossless one-layer case runs now).
+     - ``perf_lossy`` in ``make perf`` on the target tiles with 9/7 and
+       sixteen layers, not run on this revision.
    * - R7
      - The MQ coder idles while a sparse significance pass scans every
        column of a plane.
@@ -156,10 +156,11 @@ has not been run, is open, and the known-issues list carries it.
      - After bisection, one fill sweep adds next hull points in packet order
        while the exact total fits, then one contribution is lengthened by
        further code bytes (encoder specification, section 10).
-     - Not built in the RTL yet. The model has both fill steps and the
-       budgeted ``model_ffmpeg`` tests use them; ``t2_budget_fill_s18``
-       fails until the RTL has them, and one model case still misses 97%
-       (see the known issues).
+     - Built. ``t2_budget_fill_s18`` and the other ``t2_budget_*`` tests
+       match the model's thresholds, fill records and packets byte for
+       byte, and ``t2_fill_s39`` to ``t2_fill_pair_s51`` drive the packet
+       stage with the model's records. The cases where 97% cannot be
+       reached are listed in the encoder specification, section 10.1.
    * - S4
      - With 32 x 32 code blocks the target tile has about 6,100 passes,
        which exceed the pass cache, and 272 sweeps from DRAM take about
@@ -168,8 +169,9 @@ has not been run, is open, and the known-issues list carries it.
      - Each block keeps its hull points at the current upper and lower
        thresholds on chip, and an iteration reads only the passes between
        them. The results do not change.
-     - Not built yet: every bisection iteration still reads the pass
-       tables from DRAM. ``perf_lossless`` with 32 x 32 blocks is planned.
+     - Built (rate stage datasheet). ``t2_full_tile_s13`` streams a tile
+       of more passes than the cache holds. ``perf_cb32`` is in ``make
+       perf`` and was not run on this revision.
    * - S5
      - An early layer uses bytes that the empty packets of a later layer
        need, so a possible budget is reported as impossible.
@@ -190,9 +192,10 @@ has not been run, is open, and the known-issues list carries it.
      - A pass cache of 8,192 entries, the commit sweep after the fill
        steps, every sweep counted, and the 1,024 x 1,024 case reported
        rather than held to the target.
-     - Not built in the RTL yet (the rate stage still sweeps pass tables
-       from DRAM). ``perf_cb32`` and ``perf_lossy`` are in ``make perf``
-       and have not been run.
+     - Built: a pass cache of 8,192 entries in four banks and the commit
+       sweep after the fill steps. ``perf_cb32`` and ``perf_lossy`` are in
+       ``make perf`` and were not run on this revision, and the 1,024 x
+       1,024 figure was not measured.
    * - T2
      - Fill against a layer's own budget. With 18 packets of 9 empty bytes
        and budgets of 10,000 and 10,100, layer 1 filled to about 10,000
@@ -201,8 +204,7 @@ has not been run, is open, and the known-issues list carries it.
      - Bisection and both fill steps aim at the effective budget (encoder
        specification, section 10), which the model implements.
      - ``t2_budget_pair_s32`` (this pair with SOP and EPH) and
-       ``t2_budget_close_s25`` against the model. Both fail until the
-       rate stage has the fill steps.
+       ``t2_budget_close_s25`` against the model. Both pass.
    * - T3
      - Under terminate-all or bypass a contribution has several codeword
        segments, each with its own length field after one Lblock
@@ -212,11 +214,9 @@ has not been run, is open, and the known-issues list carries it.
      - The header coder takes the segments of a contribution with their
        lengths (packet stage datasheet, section 2), and the rate stage's
        block state keeps three contribution slots.
-     - The header coder is built. ``t2_lblock_termall_s34``,
-       ``t2_lblock_termall_chain_s35`` and ``t2_max_passes_termall_s36``
-       pass; the three-slot block state is not built yet, and
-       ``t2_budget_termall_s29`` and ``t2_budget_bypass_s30`` fail with
-       the fill tests.
+     - Built. ``t2_lblock_termall_s34``, ``t2_lblock_termall_chain_s35``,
+       ``t2_max_passes_termall_s36``, ``t2_budget_termall_s29`` and
+       ``t2_budget_bypass_s30`` pass.
    * - T4
      - Overlapped blocks shared one pass-table buffer. A port B stall of
        3,000 cycles as a 64 x 64 block ends, with an 8 x 8 block next,
@@ -236,5 +236,6 @@ has not been run, is open, and the known-issues list carries it.
        (encoder specification, section 10).
      - In the specification and the model. The top-level scoreboard checks
        every packet body of every job for the rule, and the T2 testbench
-       checks the whole stream; ``t2_ff_boundary_s33`` passes. The RTL
-       fill steps are not built yet.
+       checks the whole stream. ``t2_ff_boundary_s33`` and the cuts of
+       ``t2_fill_s39`` to ``t2_fill_pair_s51`` (80 contributions ending
+       inside a pass) pass.
