@@ -64,33 +64,14 @@ package hd_rate_pkg;
     logic [4:0]         lblock;
   } hd_rate_block_t;
 
-  // Position of the leading one plus one, zero for zero
-  function automatic logic [4:0] length_bits(input logic [LEN_W-1:0] value);
-    logic [4:0] bits;
-    bits = '0;
-    for (int b = 0; b < int'(LEN_W); b++) begin
-      if (value[b]) bits = 5'(b + 1);
-    end
-    return bits;
-  endfunction
-
-  function automatic logic [2:0] pass_log2(input logic [PASS_W-1:0] value);
-    logic [2:0] position;
-    position = '0;
-    for (int b = 0; b < int'(PASS_W); b++) begin
-      if (value[b]) position = 3'(b);
-    end
-    return position;
-  endfunction
-
   // Length bits of a segment less floor(log2 p), never below zero because
   // Lblock starts at three
   function automatic logic [WIDTH_W-1:0] segment_width(input logic [LEN_W-1:0] bytes,
                                                        input logic [PASS_W-1:0] passes);
     logic [4:0] bits;
     logic [2:0] log2;
-    bits = length_bits(bytes);
-    log2 = pass_log2(passes);
+    bits = hd_t2_pkg::bit_length(bytes);
+    log2 = hd_t2_pkg::floor_log2(passes);
     return (bits > 5'(log2)) ? WIDTH_W'(bits - 5'(log2)) : '0;
   endfunction
 

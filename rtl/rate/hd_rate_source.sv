@@ -274,7 +274,7 @@ module hd_rate_source
     // runs from the committed end in both cases.
     one_beat      = segments <= PASS_W'(1);
     single_length = trial_slot.length - rec.sent_bytes;
-    single_log2   = pass_log2(new_passes);
+    single_log2   = hd_t2_pkg::floor_log2(new_passes);
   end
 
   assign sent_lblock   = (5'(need) > rec.lblock) ? 5'(need) : rec.lblock;
@@ -651,7 +651,7 @@ module hd_rate_source
             end
             if (step_finished && open_segment) begin
               shifted_length[fill[2:0]] = open_length;
-              shifted_log2[fill[2:0]]   = pass_log2(open_passes);
+              shifted_log2[fill[2:0]]   = hd_t2_pkg::floor_log2(open_passes);
             end
           end
           pend_length <= shifted_length;

@@ -56,7 +56,7 @@ module hd_rate_step
       seg_width[j] = segment_width(entry[j].length - seg_byte[j], seg_passes[j]);
       closes[j] = in_window[j] && entry[j].term && !(open_end && pass[j] + 1'b1 == window_end);
       close_length[j] = entry[j].length - seg_byte[j];
-      close_log2[j] = pass_log2(seg_passes[j]);
+      close_log2[j] = hd_t2_pkg::floor_log2(seg_passes[j]);
     end
   end
 
