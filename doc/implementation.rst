@@ -534,6 +534,48 @@ outside the front stage, the coding-stage scheduler and the control.
 The lane (102,431 cells) and with it the default build (2,387,475 cells)
 are over their cell budgets, which ``make synth`` also reports as failures.
 
+4.6 Later unit runs
+-------------------
+
+After the packer change, the rate-stage rebuild and the bit-plane coder
+changes, three units were synthesized again one at a time with
+``syn/synth.sh``. The results are listed below. The whole encoder was not
+timed again from these netlists, so sections 4.2 to 4.4 still describe
+commit 73630bc.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Setup slack (ns)
+     - Hold slack before placement (ns)
+   * - ``hd_lane``
+     - 78,690
+     - 9,114
+     - 3.33
+     - -0.93
+   * - ``hd_rate``
+     - 217,910
+     - 35,795
+     - 0.32
+     - -0.65
+   * - ``hd_t2``
+     - 200,277
+     - 36,987
+     - 0.53
+     - -0.78
+
+The packer now registers the bits taken in a clock and adds the byte count
+one step later, and the header coder has a register stage after tree level
+0, so the failing paths of section 4.5 are gone. Every unit meets 64 MHz
+before placement. The lane is still over its budget of 60,000 cells, and at
+these sizes the default build stays well over 1.3 million cells. The
+largest parts of ``hd_rate`` and ``hd_t2`` are their header coders (about
+80,000 to 106,000 cells, with the two largest tag-tree levels in flops) and
+precinct geometry (about 30,000 cells each).
+
 5. Layout
 =========
 

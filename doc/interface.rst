@@ -774,7 +774,12 @@ on a write response starts an abort (section 8). ``EXOKAY`` is treated as
 =======================
 
 The cases in which two requests meet on one register, queue or resource, and
-their outcome, are listed below.
+their outcome, are listed below. A register write, ``SUBMIT`` and
+``STAT_POP`` take effect in the access clock of the write (``pready``
+high), and a read takes its value in the setup clock. An event that raises
+an interrupt cause sets the cause bit in the clock in which it happens (for
+a status entry, the clock in which the entry is written), and ``irq``
+follows from the registered cause bits one clock later.
 
 .. list-table::
    :header-rows: 1

@@ -138,7 +138,9 @@ At most two rows may be waived, each with its reason in the table.
 The table holds 30 rows. Six rows (M02, M07, M16, M19, M28 and the earlier
 M30) left it because their lines were rewritten in the lane and packet-stage
 changes, and a second draw added M31 to M36, two in control logic and four
-in data logic, so that the table stays half and half. Each new row first ran
+in data logic, so that the table stays half and half. M23 and M26 left it
+when the bit-plane coder and the packet iterator were rewritten, and a third
+draw added M37 and M38, both in data logic. Each new row first ran
 against its unit's whole test folder, and each killed row's test was then
 set to the first test of that folder that failed. The results below come
 from ``python3 scripts/mutants.py run --jobs 4`` on the working tree that
@@ -243,11 +245,6 @@ passed.
      - data
      - t2_direct_nostall_s5
      - killed
-   * - M23
-     - hd_bpc
-     - data
-     - bpc_rand_s2
-     - killed
    * - M24
      - hd_rdhull
      - data
@@ -257,11 +254,6 @@ passed.
      - hd_bpc
      - data
      - bpc_tiny_s7
-     - killed
-   * - M26
-     - hd_t2
-     - data
-     - t2_direct_s8
      - killed
    * - M27
      - hd_axi
@@ -303,8 +295,18 @@ passed.
      - data
      - ingest_rand_s1
      - killed
+   * - M37
+     - hd_t2
+     - data
+     - t2
+     - survived
+   * - M38
+     - hd_ctrl
+     - data
+     - ctrl
+     - survived
 
-In total 27 mutants are killed, two are waived and one survives.
+In total 25 mutants are killed, two are waived and three survive.
 
 5. Survivors
 ============
@@ -338,6 +340,16 @@ An eqy proof of hd_cbsched_bands needs the walk state left unmatched and did
 not close at depth 40. M21 is listed as a known issue, which keeps it from
 failing the run while it stays visible.
 
+M37 sets the ``left`` output of ``hd_t2_fill`` to zero where a fill record
+was not applied. The output feeds only the bound checker's end-of-tile check
+``a_fill_applied``, which no passing test can trip, so no test of the unit
+folder fails. M38 sets the SIZ depth of a component beyond the job's count
+to all ones instead of zero in ``hd_ctrl_check``. That field is only
+compared with the main header's copy, which the same line sets, and a
+change of the component count is refused either way, so the mutant is
+believed equivalent. eqy was not run on either. Both are listed as known
+issues.
+
 6. What Was Run
 ===============
 
@@ -365,6 +377,12 @@ The runs and their wall times on this team's shared eight-core machine
    * - Rerun of M31 to M36, ``--jobs 4``
      - six mutants against one test each
      - about 5 min
+   * - ``make mutants COVERAGE=1`` from a clean clone, ``--jobs 4``
+     - 30 mutants as in section 4 before M37 and M38, objects through ccache
+     - about 8 min
+   * - M37 and M38, ``--jobs 2``
+     - two mutants against their whole folders
+     - about 8 min
 
 A run from a fresh clone compiles every copy, so it takes about as long as
 the first run, nearly all of it in Verilator builds. The eqy attempts on M01
