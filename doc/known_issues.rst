@@ -14,15 +14,6 @@ as known issues instead of failures. Each is given with its reason.
 
    * - Test or mutant
      - Reason
-   * - ``t2_budget_fill_s18``, ``t2_budget_loose_s23``,
-       ``t2_budget_tight_s24``, ``t2_budget_close_s25``,
-       ``t2_budget_above_s26``, ``t2_budget_small_s27``,
-       ``t2_budget_styles_s28``, ``t2_budget_termall_s29``,
-       ``t2_budget_bypass_s30``, ``t2_budget_prog_s31``,
-       ``t2_budget_pair_s32``
-     - ``hd_rate`` has no fill steps, and the reference model allocates
-       with both, so dry-run tile-part sizes and thresholds differ (for
-       example 10,084 against 10,086 bytes in ``t2_budget_pair_s32``).
    * - ``model_ffmpeg_cprl_unaligned``
      - ffmpeg 7.1 reads a CPRL precinct at the tile origin without the
        precinct start test of T.800 B.12.1.3 and reads it twice. The PCRL
@@ -37,38 +28,61 @@ as known issues instead of failures. Each is given with its reason.
        exactly. Case 17 (ROI with bypass, style 0x05) is confirmed by
        neither decoder: ffmpeg refuses it and OpenJPEG differs in the two
        components with bypass.
-   * - ``constrained_s1`` to ``constrained_s3``,
-       ``small_constrained_s1``, ``small_constrained_s2``
-     - The first tiles of the constrained-random jobs take 127,000 to
-       252,000 cycles and trip the 100,000-cycle status watchdog. With a
-       longer window, seed 1 on the default build gives an unbudgeted 9/7
-       CPRL tile of four components whose SOT length differs from the
-       model (23,208 bytes against about 6,200), and seed 1 on the small
-       build a budgeted tile that differs because the fill steps are not
-       built. The other seeds are not yet diagnosed.
-   * - ``corner_roi_planes``, ``model_decoders_s1``
-     - Neither ffmpeg nor OpenJPEG decodes one codestream of each
-       (``roi_planes_0`` with Mb + s of 47, ``decoders_3`` with 33 planes).
-       Both are within the specification's limit of 50 planes and beyond
-       the decoders' own limits, so the scoreboard should check such images
-       against the model only.
    * - ``corner_tiny_budget``
-     - A first-layer budget smaller than the headers gets no status entry
-       even within 800,000 cycles. The specification requires the tile to
-       complete with the impossible-budget flag, so the design hangs.
+     - A first-layer budget of 9 bytes, below the 14 bytes of SOT and SOD,
+       gets no status entry before the CPU-time limit. The specification
+       requires the tile to complete with ``BUDGET_IMPOSSIBLE``. The
+       one-tile case ``err_budget`` (budgets of 1 to 13 bytes) and
+       ``t2_budget_impossible_s17`` pass, so the hang depends on this job.
+   * - ``constrained_s1``, ``small_constrained_s1``
+     - Both decoders differ from the source of the budgeted 5/3 image
+       ``c1_0`` (256 against 0 at its first sample), whose codestream
+       matches the model byte for byte. Whether the scoreboard should expect
+       a bit-exact decode of this image, whose single budgeted layer is
+       impossible in some tiles, is not settled.
+   * - ``constrained_s2``, ``small_constrained_s2``
+     - The first tile (RPCL, 9/7 with ICT, one budgeted layer, three
+       components of 16 bits) gets no status entry within its job limit
+       (445,168 cycles on the default build, 379,280 on the small one). Not
+       yet diagnosed.
+   * - ``constrained_s3``
+     - Both decoders differ from the source of the budgeted image ``c3_1``
+       (30,314 against 30,310 at its first sample), and layer 0 of tile
+       ``c3_0.t0`` reaches 182 of its 191-byte budget (95.3%) with close
+       budget pairs, which may be the specification's first exception. Not
+       yet diagnosed.
+   * - ``random_style_s2`` (``make regress``)
+     - Component 1 (12-bit unsigned, style 0x17) of the first tile codes
+       one more bit-plane than the model (zero bit-plane code 0xFF against
+       0xEF in packet l0 r0 c1 p0). Seen before the rate stage was rebuilt
+       and not run again.
+   * - ``perf_small_lossy`` (``make perf``)
+     - Back-to-back 64 x 64 9/7 tiles with sixteen budgeted layers gave no
+       status within 2,000,000 cycles before the rate stage was rebuilt.
+       Not run again.
    * - ``output_hold``
-     - The test expects a lane to write while the codestream writer is
-       held. The specification does not require that overlap, so the
-       expectation needs settling.
+     - The test expects a lane to write while the write responses of the
+       codestream writer are held. The specification does not require that
+       overlap, so the expectation needs settling. Every tile of the test
+       matches the model and both decoders.
    * - Mutant M21
      - Believed equivalent (``across`` is read only under a set bit of
        ``down``, which is cleared in the same clock), but the eqy proof did
        not finish. The two waivers are taken by M01 and M31.
+   * - Mutant M37
+     - Survives. The mutated line drives only the bound checker's
+       end-of-tile check that every fill record was applied, which no
+       passing test can trip.
+   * - Mutant M38
+     - Survives and is believed equivalent. The depth of a component beyond
+       the job's count is compared only with the main header's copy, which
+       is set by the same line, and a change of the component count is
+       refused either way. eqy was not run, and both waivers are used.
    * - ``coverage_points`` (``make coverage``)
-     - 35 of the 127 cover point bins were hit by the unit suite and two
-       ``top_small`` tests, the only top-level tests run with coverage. The
-       ``top`` folder has not been run with coverage, and no test reaches
-       Mb + s = 50, because the shift is capped at 31.
+     - 100 of the 127 cover point bins are hit in the CI run. The bins of
+       ROI, most style flags and four of the progressions are reached only
+       by the constrained tests, which fail and are not counted, and no test
+       reaches Mb + s = 50, because the shift is capped at 31.
 
 2. Features Not Built
 =====================
@@ -76,43 +90,58 @@ as known issues instead of failures. Each is given with its reason.
 The following parts of the requirements and the architecture are not built
 yet.
 
-* The rate stage at full speed (design review R6, S3, S4, T1 and the rate
-  side of T3): block state with three contribution slots, the pass cache of
-  8,192 entries, both fill steps and the commit sweep after them. Every
-  bisection iteration still reads the pass tables from DRAM and codes one
-  block at a time, so budgeted tiles are slow and layers can end below 97%
-  of their budget. A rebuilt rate stage exists outside the build; its dry
-  run matches the model on some seeds and not on others, and it is not
-  committed.
-* The packet stage at one block a clock. The header coder takes one
-  contribution a clock, but ``hd_t2`` still steps one block at a time with
-  a port B read for each, and it does not take fill choices.
+* The packet stage at one block a clock. ``hd_t2`` takes the rate stage's
+  fill records and its header coder takes one contribution a clock, but the
+  engine still reads each block's pass table from port B in a step of its
+  own (``t2_full_tile_s13`` takes 330,086 clocks).
+* One-packet trial walks in the rate stage. Every fill trial sweeps the
+  whole layer although it changes one packet, and fill sweeps far outnumber
+  the 16 bisection sweeps, so large budgeted tiles will miss the tile
+  period.
 * ``make pnr`` on a whole unit, and the gate-level run from unknown values.
 
 3. Targets Not Met or Not Measured
 ==================================
 
-* Tile period and MQ busy were not measured after the lane changes of this
-  revision. The last figures, on the lossless target tiles before them,
-  were 0.876 cycles a sample and 74.1% MQ busy (``make perf``). The 9/7
-  case with sixteen budgeted layers and the 32 x 32 block case are in
-  ``make perf`` and have not been run.
-* The lane synthesizes to about 108,000 cells and 15,400 flops with its
-  hierarchy kept, against a budget of 60,000 cells (``syn/synth.sh lane``,
-  measured after the bit-plane coder rework and before the hull and writer
-  changes, which save about 17,000 cells by sub-unit synthesis). The
-  default build is therefore well over 1.3 million cells.
-* Timing at 64 MHz, slow corner, before placement (``make synth``):
-  ``hd_lane`` fails by 0.44 ns from a coefficient bank macro through the
-  stripe summary scan into the top-plane register; ``hd_rate`` last failed
-  by 15.9 ns and has not changed; ``hd_t2`` last failed by 8.4 ns through
-  the smallest precinct step, which is now a tree and has not been timed
-  again.
-* The whole ``hd_top`` has not been through ``make synth`` to the end. The
-  script synthesizes each unit with its hierarchy and times the assembled
-  netlist. On the revision before this one every unit was synthesized, and
-  the timing of the assembled netlist (about 3.3 million cells) ran out of
-  memory with other jobs on the machine. It was not run on this revision.
+* MQ busy during block coding on the lossless target tiles is 74.3%
+  against 75% (``make perf``, ``perf_lossless``, on this revision's lane
+  and rate stage), the best of two attempts. Lanes held a block in 80.4% of
+  the block-coding time and took a pair in 92.4% of the clocks in which they
+  held one, so the front stage's tile period caps the figure near 77.6%.
+* Tile period on the lossless target tiles is 0.875 cycles a sample
+  (``make perf``, ``perf_lossless``). The 9/7 case with sixteen budgeted
+  layers (``perf_lossy``), the 32 x 32 block case (``perf_cb32``) and the
+  rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were not
+  measured on this revision.
+* Back-to-back 64 x 64 three-component lossless tiles run at 1.754 cycles a
+  sample (21,559 clocks a tile, ``make perf``, ``perf_small``), with MQ busy
+  at 37.5%. The cause is not identified. The 9/7 twin ``perf_small_lossy``
+  gave no status within 2,000,000 cycles on the revision before the rate
+  stage was rebuilt and was not run again.
+* The lane synthesizes to 78,690 cells and 9,114 flops against a budget of
+  60,000 cells (``syn/synth.sh lane``), the best of two attempts (175,000
+  before the first and 102,431 before the second). The pass engines' sample
+  windows and bank crossbars (33,504 cells), the bank decoders and summary
+  scan (18,323), the MQ pass-length entries (6,147) and the writer's beat
+  buffer (3,818) remain.
+* The default build is about 2.39 million cells against 1.3 million
+  (``make synth`` on the revision before the lane, rate and packet changes
+  of this one). ``hd_rate`` (217,910 cells) and ``hd_t2`` (200,277) are
+  dominated by their header coders and precinct geometry.
+* Every unit meets 64 MHz at the slow corner before placement, but the whole
+  encoder was timed from unit timing models on the revision before this
+  one's lane, rate and packet changes (implementation notes, sections 4.4
+  and 4.6). Hold slack before placement is negative in several units
+  (down to -0.93 ns) and is left to hold repair after placement.
+* ``.ci/run`` does not fit in 50 minutes on two cores. From a clean clone
+  limited to six cores (``taskset``, ``JOBS=6``) it took 38 minutes and 171
+  CPU-minutes, so two cores need at least about 86 minutes. Limited to two
+  cores (``JOBS=2``) it spent 10 minutes on lint, elaboration and proofs
+  and 16 on the mutants. Its test phase builds the folders one at a time,
+  largest first, and was stopped after 12 minutes with its first build
+  (``smoke``) not finished.
+  Most of the time is Verilator builds of the two top-level testbenches and
+  ``smoke``, which coverage instrumentation makes about a third longer.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.
@@ -121,11 +150,21 @@ yet.
   a few bytes above the empty total, and terminate-all or terminated bypass
   passes before the last layer. In model-only runs, 7 of 200 layers fell
   short, all of the third kind (for example 2,043 of 2,812 bytes, 72.6%).
+  In one intermediate run of ``t2_budget_prog_s31`` a layer reached 1,513 of
+  2,191 bytes (69%) with a lossless size of 12,248 and none of those cases
+  apparent. The RTL matched the model, and the run could not be repeated
+  after a latency change altered the stimulus, so the model was not
+  examined.
 * The 9/7 reconstruction margin against the double-precision model has not
-  been measured on encoder output. In model-only runs the decoders differ
-  from the double model by up to 2.67 dB at 12 bits and up to 14.4 dB at 13
-  to 16 bits; whether the fixed-point words or the decoders cause this is
-  not known.
+  been measured on encoder output, because no 9/7 component of the runs
+  made was judged by the 0.2 dB check. In model-only runs the decoders
+  differ from the double model by up to 2.67 dB at 12 bits and up to 14.4 dB
+  at 13 to 16 bits; whether the fixed-point words or the decoders cause
+  this is not known.
+* The MQ stuffing rule is proved to 12 clocks from reset on this revision
+  (``make formal``), and a hand run reached 15 clocks on the coder before
+  its pass-length change. The induction invariants need the interval value
+  of the item last taken by the code stage, which the coder does not keep.
 
 4. Weaknesses Found
 ===================
@@ -149,13 +188,19 @@ fixed.
   arbiter, and a flush ends only when both ports are idle with no address
   offered. This is checked by ``a_no_offer_after_flush`` and
   ``a_flush_until_idle`` in simulation, not proved.
-* The MQ stuffing rule is proved only to a depth of 12 clocks. An induction
-  needs two strengthening invariants on the interval and code registers.
 * The scheduler proof's lane model starts one block at a time, so a lane
   holding two started blocks is covered by simulation only.
 * The header coder's level memories hold 12,219 nodes, sized from a bound
   checked for bands up to 199 x 199 blocks, with no test at the 4,096 x 1
-  extreme. No test drives its trial operation.
+  extreme.
+* A tile holds at most 4,096 fill records. Past that the fill steps stop and
+  the allocation departs from the specification, which only an assertion
+  reports. No test reaches the limit, and no budgeted test has more passes
+  than the pass cache holds.
+* A fill record out of packet order is found only at the end of the tile
+  (``a_fill_applied``).
+* In the T2 testbench the sink's random ready draws from the same generator
+  as the tiles, so a latency change alters every later tile of a test.
 * The T2 testbench no longer compares each real packet header with its
   dry-run size, because that probed internals. The RTL assertion remains.
 * The encoder specification drops a final 0xFF of a raw segment under
@@ -163,26 +208,43 @@ fixed.
   and add a padding byte; the T.800 text was not available to settle it.
 * OpenJPEG refuses MCT over components with different level counts and
   differs from the model and ffmpeg on ROI with bypass. The top-level
-  scoreboard waives those cases with a printed line.
+  scoreboard waives those cases with a printed line, and it checks blocks
+  of more than 30 coded planes, which both decoders refuse, against the
+  model only.
 * The 0.2 dB check is applied only to components of at least 256 samples
   whose double-model error is at least one square LSB.
 * ``corner_roi_planes`` reaches Mb + s of 47 and 49, not 50, because the
   shift is capped at 31.
-* The reference model counts the first tile-part's marker segments inside
-  the budget, while the rate datasheet counts them outside. This needs a
-  decision before the rate stage is rebuilt.
+* The unbudgeted 9/7 CPRL tile of four components whose length differed from
+  the model (23,208 bytes against about 6,200) was drawn by an older seeding
+  of the constrained test and cannot be drawn again. A directed job rebuilt
+  from its logged parameters, with its own step sizes and image, matches
+  the model byte for byte, and unit runs of its geometry pass, so the
+  original fault is neither reproduced nor ruled out.
+* The quantizer and scheduler unit tests never draw four components.
+* The interface specification leaves some outcomes that the error tests
+  needed unstated: the stage hand-offs that decide a faulting tile are not
+  visible at the ports (the tests take the tile's first burst of that
+  stage), which tile slot comes first after a reset and whether an abort
+  restarts the rotation, the clock in which a read samples ``PERF_CYCLES``,
+  and the start of an abort by ``OUT_FULL`` or ``COEF_OVERFLOW``, so the
+  address and eight-clock checks are skipped for those two. The reference
+  model gives ``EOC`` in the flags of an ``OUT_FULL`` entry, which the
+  specification does not list, and the test masks it.
+* The code-byte area overflow cannot be forced at the top level, because
+  the code-byte bound covers every pass, so its flag is exercised only in
+  the lane testbench.
 * A control testbench built at -O0 fails ``a_status_bound`` at time 5 in
   every test; the -O2 build used by the runner does not. Not investigated.
+* Synthesis results vary between runs of the same RTL (``hd_lane`` gave
+  +1.6 ns in one run against -0.44 ns on record).
 
 5. Checks Not Run
 =================
 
-* ``make perf``, ``make regress`` and the ``+random_style`` rerun.
+* ``make regress`` in full, ``perf_lossy``, ``perf_cb32`` and
+  ``perf_small_lossy``.
 * ``make pnr`` to a routed layout, and the gate-level run from unknown
   values in Icarus.
-* The whole ``hd_top`` through synthesis and timing to the end.
+* The ``top_mid`` folder with coverage.
 * Sixteen-lane proofs; the scheduler was proved with two and four lanes.
-* ``.ci/run`` limited to two cores. A clean-clone run on eight cores took
-  30 minutes and 147 minutes of CPU time, so on two cores it is expected to
-  take about 75 minutes, over the 50 aimed at. Most of it is Verilator
-  builds of the mutant copies and of the two top-level builds.

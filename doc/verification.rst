@@ -862,24 +862,12 @@ inside ``rtl/chk``. No line of the design itself is excluded.
 7.3 Results
 -----------
 
-The unit-level suite (every folder of ``dv/unit`` but ``smoke``) and the two
-passing tests of ``top_small`` were run once with coverage on two cores,
-and the data were merged, as follows.
-
-.. code-block:: sh
-
-   make test T=axi_arb,bpc,cbsched,cs,ctrl,dwt,ingest,lane,lane_tb,model_ffmpeg,mq,quant,rdhull,t2 COVERAGE=1 JOBS=2
-   make test T=small_r4_odd_offsets,small_multi_tile COVERAGE=1 JOBS=2
-   make coverage
-
-The folders ``bpc``, ``cs``, ``lane``, ``mq`` and ``rdhull`` were run again
-after their testbenches took expected values from the reference model
-(section 6.5), and the figures did not change. The ``lane_tb`` and ``t2``
-data come from the model as it was before it counted only SOT and SOD of
-the first tile-part inside a layer budget. All 215 tests that passed wrote
-their data. The 14 known failures of the
-unit suite were not counted. The ``top`` and ``top_mid`` folders and
-``smoke`` were not run with coverage. The figures are listed below.
+The figures below come from one ``.ci/run`` on a clean clone of this
+revision (six cores, ``JOBS=6``), in which ``make test COVERAGE=1`` ran the
+whole CI test list and ``make coverage`` merged the 308 data files of the
+passing tests. The ten known failures wrote no data and are not counted.
+The ``top_mid`` folder, ``make regress`` and ``make perf`` were not run with
+coverage.
 
 .. list-table::
    :header-rows: 1
@@ -891,17 +879,17 @@ unit suite were not counted. The ``top`` and ``top_mid`` folders and
      - 160 of 160 (100.0%)
      - 62 of 62 (100.0%)
    * - ``bpc``
-     - 740 of 742 (99.7%)
-     - 190 of 192 (99.0%)
+     - 761 of 763 (99.7%)
+     - 194 of 196 (99.0%)
    * - ``cbsched``
-     - 414 of 416 (99.5%)
-     - 146 of 146 (100.0%)
+     - 420 of 422 (99.5%)
+     - 148 of 148 (100.0%)
    * - ``cs``
-     - 255 of 259 (98.5%)
-     - 109 of 114 (95.6%)
+     - 258 of 259 (99.6%)
+     - 111 of 114 (97.4%)
    * - ``ctrl``
-     - 845 of 869 (97.2%)
-     - 328 of 346 (94.8%)
+     - 859 of 869 (98.8%)
+     - 336 of 346 (97.1%)
    * - ``dwt``
      - 677 of 678 (99.9%)
      - 223 of 224 (99.6%)
@@ -918,29 +906,29 @@ unit suite were not counted. The ``top`` and ``top_mid`` folders and
      - 492 of 497 (99.0%)
      - 175 of 178 (98.3%)
    * - ``quant``
-     - 424 of 429 (98.8%)
-     - 143 of 148 (96.6%)
+     - 425 of 429 (99.1%)
+     - 145 of 148 (98.0%)
    * - ``rate``
-     - 132 of 133 (99.2%)
-     - 49 of 50 (98.0%)
+     - 993 of 1,001 (99.2%)
+     - 355 of 362 (98.1%)
    * - ``rdhull``
      - 218 of 218 (100.0%)
      - 84 of 84 (100.0%)
    * - ``t2``
-     - 1,150 of 1,160 (99.1%)
-     - 363 of 372 (97.6%)
+     - 1,216 of 1,223 (99.4%)
+     - 391 of 402 (97.3%)
    * - Total
-     - 5,999 of 6,061 (99.0%)
-     - 2,058 of 2,106 (97.7%)
+     - 6,971 of 7,019 (99.3%)
+     - 2,410 of 2,454 (98.2%)
 
 The line and branch totals meet the target. Note that Verilator counts
 only lines inside procedural blocks, so declarations, continuous
 assignments and instances are not in these figures.
 
-The cover points came from the two ``top_small`` tests alone, and that
-build cannot reach levels above one or blocks above 16 x 16.
-35 of the 127 bins were hit, so the cover point target is missed and
-``coverage_points`` is listed as a known issue. The hits are listed below.
+100 of the 127 cover point bins were hit, so the cover point target is
+missed and ``coverage_points`` is listed as a known issue. The missed bins
+are listed below. Most of them are reached only by the constrained-random
+tests, which fail and are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -949,44 +937,26 @@ build cannot reach levels above one or blocks above 16 x 16.
      - Bins hit
      - Bins missed
    * - ``components_mct``
-     - 5 of 14
-     - 2 and 3 components, MCT on, and their crosses
+     - 13 of 14
+     - One component crossed with one MCT setting
    * - ``precision``
-     - 5 of 14
-     - 1, 9 to 15 and 16 bits, and their crosses
-   * - ``levels``
-     - 2 of 6
-     - 2 to 5
-   * - ``block_size``
-     - 6 of 10
-     - xcb and ycb of 5 and 6
-   * - ``style_flags``
-     - 1 of 8
-     - Every flag, and all flags together
+     - 13 of 14
+     - One bit crossed with one signedness
    * - ``progression``
-     - 3 of 17
-     - Every order but LRCP, and tile-part split
-   * - ``tile_origin``
-     - 2 of 3
-     - Aligned
-   * - ``band_shape``
-     - 1 of 4
-     - Empty, one sample wide, one sample high
-   * - ``block_content``
-     - 5 of 6
-     - Every plane coded
-   * - ``mq_termination``
-     - 1 of 2
-     - Carry into a stuffed 0xFF
+     - 6 of 17
+     - CPRL, RLCP and RPCL, and most orders crossed with tile-part split
    * - ``layers``
-     - 3 of 12
-     - 2 to 15 and 16 layers, budgets, impossible budget
-   * - ``result``
-     - 1 of 28
-     - Every result code but success, every refusal reason
+     - 7 of 12
+     - Sixteen layers, and budgeted crosses of one and sixteen layers
    * - ``roi``
      - 0 of 3
      - All
+   * - ``style_flags``
+     - 2 of 8
+     - Every single flag, and all flags together
+
+Every bin of ``band_shape``, ``block_content``, ``block_size``,
+``levels``, ``mq_termination``, ``result`` and ``tile_origin`` was hit.
 
 7.4 Cost
 --------
@@ -1036,6 +1006,6 @@ about 4 s.
 ==========
 
 The T2 comparisons against the model have not been run from this test
-list, and the ``top`` folder has not been run with coverage. The bypass and
+list, and the ``top_mid`` folder has not been run with coverage. The bypass and
 area-stop runs of section 6.2 are not in the lane test list. The top-level
 results are those of section 6.4, with the limits stated there.

@@ -40,16 +40,17 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 - Pass-parallel bit-plane coder with run mode and all six code-block style
   flags, an MQ coder with exact pass lengths, and a convex-hull unit with two
   pass-table buffers.
-- Rate allocation by 16-step bisection with exact header dry runs and
-  effective budgets; a pipelined packet header coder taking one code-block
+- Rate allocation by 16-step bisection with exact header dry runs,
+  effective budgets, block state, an 8,192-entry pass cache and both fill
+  steps; a pipelined packet header coder taking one code-block
   contribution a clock; all five progression orders over precincts; SOP and
   EPH; SIZ, COD, COC, QCD, QCC, RGN, SOT, SOD and EOC with tile-header rules
   for later tiles; tile-part split.
 - Abort on AXI error responses and on request, with status entries for every
   tile in flight and resume or flush afterwards.
-- Not built yet: the fill steps, block state and pass cache of the rate
-  stage, and a packet stage at one block a clock. `doc/known_issues.rst`
-  lists these and every failing test.
+- Not built yet: a packet stage at one block a clock and one-packet fill
+  trials in the rate stage. `doc/known_issues.rst` lists these and every
+  failing test.
 
 ## Repository
 
@@ -66,8 +67,9 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 
 The test command is `make ci`, which runs lint, elaboration, the proofs, the
 mutants, the tests on coverage builds and the coverage check. `.ci/run`
-installs the packages it needs (ffmpeg, OpenJPEG's tools and NumPy) and
-calls it.
+installs the packages it needs (ffmpeg, OpenJPEG's tools, NumPy and
+ccache, which serves the C++ objects of the mutant copies and the test
+builds) and calls it.
 
 | Target | What it does |
 |---|---|
@@ -77,7 +79,7 @@ calls it.
 | `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, prints line and branch coverage of the RTL by unit and the cover points, and fails under 90% or on a missed cover point bin unless `dv/known_failures.list` names it |
 | `make formal` | SymbiYosys proofs of `dv/formal/*.sby` |
 | `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test |
-| `make perf` | the target-tile figures: lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks (outside CI) |
+| `make perf` | the target-tile figures (lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks) and back-to-back 64x64 tiles, lossless and 9/7 (outside CI) |
 | `make regress` | longer top-level seed lists and the middle build (outside CI) |
 | `make synth` | Yosys and OpenSTA per unit with sub-unit sizes, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
 | `make pnr` | one unit through the OpenROAD flow (outside CI; not yet routed) |
@@ -87,27 +89,29 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 
 ## Measured results
 
-The throughput figures come from four testbench-made 256 x 256
-three-component 12-bit tiles (smooth fields with noise, 10.9 context-decision
-pairs a sample), lossless with one layer, 64 x 64 blocks, five levels and a
-100-cycle read latency, over tiles 2 to 4. They and the timing row were
-measured before the lane, packet-stage and control changes now on main and
-have not been measured again. The 9/7 case with sixteen budgeted layers and
-the 32 x 32 block case are in `make perf` and have not been run.
+The target-tile figures come from testbench-made 256 x 256 three-component
+12-bit tiles (smooth fields with noise, 10.9 context-decision pairs a
+sample), lossless with one layer, 64 x 64 blocks, five levels and a
+100-cycle read latency, over tiles 2 to 4. The 9/7 case with sixteen
+budgeted layers and the 32 x 32 block case are in `make perf` and were not
+run on this revision.
 
 | Figure | Result | Make target |
 |---|---|---|
-| Steady-state tile period, lossless (target at most 1.1) | 0.876 cycles a sample | `make perf` |
-| MQ coders busy during block coding, lossless (target at least 75%) | 74.1%, missed | `make perf` |
+| Steady-state tile period, lossless target tiles (target at most 1.1) | 0.875 cycles a sample | `make perf` |
+| MQ coders busy during block coding, lossless target tiles (target at least 75%) | 74.3%, missed | `make perf` |
+| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.754 cycles a sample | `make perf` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/unit/smoke` and `dv/top` | `make test` |
-| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | about 108,000, over budget | `make synth U=lane` |
+| Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
+| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690, over budget | `make synth U=lane` |
+| Default build cells, SRAM macros excluded (budget 1.3 million) | about 2.39 million on the revision before this one's lane, rate and packet changes, over budget | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | met in every unit; inter-unit paths met from unit timing models on the previous revision | `make synth` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
-| Line and branch coverage of the RTL, unit suite and two `top_small` tests (target 90%) | 99.0% of lines, 97.7% of branches | `make coverage` |
-| Test plan cover points, same runs | 35 of 127 bins, missed | `make coverage` |
-| Mutants | 27 of 30 killed, 2 waived, 1 survivor listed as a known issue | `make mutants` |
-| Worst setup slack at 64 MHz, slow corner, before placement | met in 10 of 13 units; `hd_rate`, `hd_t2` and `hd_lane` fail (`hd_lane` by 0.44 ns after the bit-plane coder changes) | `make synth` |
+| Line and branch coverage of the RTL, whole CI test list (target 90%) | 99.3% of lines, 98.2% of branches | `make coverage` |
+| Test plan cover points, whole CI test list | 100 of 127 bins, missed | `make coverage` |
+| Mutants | 25 of 30 killed, 2 waived, 3 survivors listed as known issues | `make mutants` |
 
 ## Known issues
 
