@@ -32,8 +32,11 @@ parts of the packet stage are listed below.
      - Precinct order of the node layout and packet order of the progression
    * - ``hd_t2_walk``
      - Bands and blocks of one precinct, block index and leaf base
+   * - ``hd_t2_ahead``
+     - Read-ahead: block state, fill record, slot addresses and port B
+       request of each walk step, and the queue of steps in flight
    * - ``hd_t2_block``
-     - One block's step of a walk: truncation, contribution, body read
+     - Block steps in walk order: truncation, contribution, state update
    * - ``hd_t2_geom``
      - Block grid of every band and precinct grid of every resolution
    * - ``hd_t2_coder``
@@ -46,15 +49,15 @@ parts of the packet stage are listed below.
 
 At the job handshake the engine copies the descriptor, the slot layout, the
 per-layer ``every_pass`` flags and thresholds, and then runs three steps.
-The ``rerun`` input, which keeps the descriptor and layout of the previous
-run, is tied low in ``hd_t2``.
 
 1. ``hd_t2_geom`` fills its band table, one band a clock, in block-numbering
    order. Each entry holds the band's code-block cell range, the precinct to
    cell shift and the index k of its first block.
 2. The block summaries are read from the pass tables, one 16-byte beat a
-   block, into the block-state memory. The coder clears its node memories in
-   parallel, one address a clock in every level.
+   block, into the block-state memory. The node memories were cleared at the
+   end of the previous tile, one address a clock in every level, while the
+   engine waited for this one. After a reset or flush the clear runs here,
+   in parallel with the summary reads.
 3. Every precinct-band of the tile is walked, and the zero bit-plane value of
    every block is carried up its tree as a running minimum.
 
@@ -63,10 +66,8 @@ run, is tied low in ``hd_t2``.
 
 ``hd_t2_walk`` visits the bands of a precinct in the order LL, HL, LH, HH
 and the blocks of each band in raster order. For every non-empty
-precinct-band it first offers a ``COP_BAND`` operation, which the engine
-passes to the coder, and then one operation a block. The engine takes each
-block through ``hd_t2_block`` and returns to the walk. A packet is made in
-up to three walks.
+precinct-band it first offers a ``COP_BAND`` step and then one step a
+block. A packet is made in up to three walks.
 
 1. Marking. A block with a fill record for the layer (section 1.4) takes
    the point of the record. Otherwise a block takes every pass when the
@@ -77,16 +78,64 @@ up to three walks.
    includes it for the first time.
 2. Header. ``COP_OPEN`` writes SOP and the first header bit, which tells
    whether any block contributes. For a contributing packet each block is
-   sent as ``COP_CODE``. A block with new passes has its pass entries read
-   into a segment memory first, where a codeword segment ends at every entry
-   with the segment bit set and at the last pass of the contribution, and
-   its contribution then takes one beat a segment. The first segment starts
-   at the bytes already sent, so it also holds the rest of a pass cut in an
-   earlier layer. ``COP_CLOSE`` ends the header and writes EPH. ``Nsop`` counts the tile's packets from zero.
+   sent as ``COP_CODE``. The pass entries of a block with new passes are
+   read into a segment memory first, where a codeword segment ends at every
+   entry with the segment bit set and at the last pass of the contribution,
+   and its contribution then takes one beat a segment. The first segment
+   starts at the bytes already sent, so it also holds the rest of a pass cut
+   in an earlier layer. ``COP_CLOSE`` ends the header and writes EPH.
+   ``Nsop`` counts the tile's packets from zero.
 3. Body. Once the last header byte has left the coder, the code bytes of
    every contributing block are read from its area and passed on in header
-   order. The reads of a packet are queued one block after another, so read
-   latency is paid once a packet.
+   order.
+
+The steps of a walk pass through the pipeline below, one step a clock
+where nothing waits. A walk ends when its last step has left
+``hd_t2_block``, because the next walk reads the state that this one
+writes and ``COP_OPEN`` needs the result of the marking walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - Walk
+     - ``hd_t2_walk``
+     - One block a clock along a row of a precinct-band, four clocks at
+       each row change and about ten at each band
+   * - Read
+     - ``hd_t2_ahead``
+     - Block-state read and fill-record lookup
+   * - Request
+     - ``hd_t2_ahead``
+     - Pass-table or code-byte address of the block, port B request
+   * - Queue
+     - ``hd_t2_ahead``
+     - Up to 16 steps whose reads are in flight, in walk order
+   * - Step
+     - ``hd_t2_block``
+     - Pass entries, contribution to the coder, block-state write
+
+A read is requested only for a step that needs data: a marking step without
+a fill record or ``every_pass``, a header step with new passes and a body
+step with new bytes. The requests of later blocks are issued while the block
+step still waits for the entries of an earlier one, so up to eight reads
+(the reader's request queue) are in flight and the read latency is paid
+about once a walk. Port B returns the beats of one ID in request order, so
+the block step takes the entries of the queue's oldest step from the reader
+without a tag. A step without a read leaves ``hd_t2_block`` in the clock in
+which it reaches the head of the queue. A step with pass entries takes one
+clock an entry and two clocks more, and each codeword segment after the
+first adds two clocks. Body beats go from the reader to the output and never
+enter the block step.
+
+The body walk ends when its last read has been requested, and the next
+packet's marking walk starts while the body bytes are still leaving. Port B
+returns the body beats ahead of the next packet's pass entries, and the
+reader's beats go to the output for as long as a body read is pending. The
+next packet's header bytes wait in the coder's output register until the
+last body byte has left, so the stream keeps packet order.
 
 1.3 Progression orders
 ----------------------
@@ -121,11 +170,10 @@ reads. The record memory is cleared when the run ends.
 Records arrive layer by layer, so the records of each layer form one queue
 in the memory, with a read pointer a layer. A layer's records must come in
 the order in which its blocks appear in the layer's packets, which is the
-order of the marking walks. The marking walk of a block compares the block
-index with the head of its layer's queue, takes the record on a match and
-advances the pointer, so no search is made. The head is read one clock after
-the pointer moves, and the block step leaves more than two clocks between
-two lookups.
+order of the marking walks. The read stage of ``hd_t2_ahead`` compares the
+block index with the head of its layer's queue, takes the record on a match
+and advances the pointer, so no search is made. The new head is read one
+clock after the pointer moves, so the lookup after a take waits one clock.
 
 The record's pass count replaces the block's point, and its byte count
 becomes the end of the contribution. A byte count below the end of the last
@@ -413,9 +461,11 @@ being packed. With ``DRY`` set the bytes are counted and never offered.
 ----------
 
 With ``TRIAL`` set, each node word also holds a trial copy and an 18-bit
-trial tag, and the coder keeps a trial number that ``COP_TRIAL`` advances and
-``COP_CLEAR`` resets. The coder of ``hd_rate`` is built with it, and the
-coder of ``hd_t2`` without it.
+trial tag, and the coder keeps a trial number that ``COP_TRIAL`` advances
+and ``COP_CLEAR`` resets. Both operations are accepted only when the tree
+levels hold no operation, because an operation in them reads and stamps node
+words with the trial number of the moment. The coder of ``hd_rate`` is built
+with it, and the coder of ``hd_t2`` without it.
 
 4. Codestream Writer
 ====================
@@ -523,7 +573,9 @@ The ports of the two units are listed below. Every unit also has ``clk``,
 
 The engine's reader queues up to eight byte ranges, keeps a 32-beat buffer
 and issues a burst only with room for all of its beats, so ``RREADY`` is
-never low while read data is offered.
+never low while read data is offered. A burst may follow the one being
+accepted in the next clock, so a run of one-beat reads takes one clock
+each while ``ARREADY`` is high.
 
 6. Memories
 ===========
@@ -549,6 +601,9 @@ hold one set.
    * - Codeword segments of one block
      - 256 x 32 bits
      - ``hd_ram_2p``
+   * - Steps in flight
+     - 16 x 124 bits
+     - ``hd_fifo``, in flops
    * - Band table
      - 72 entries in flops
      - none
@@ -622,6 +677,19 @@ initial state.
    * - ``t2_budget_reset_s19``
      - Reset in the middle of the rate stage's search, then the tile again
      - pass
+   * - ``t2_one_pass_*``
+     - Blocks of one pass that take every pass, back to back through the
+       read-ahead, on 4,096 blocks without stalls and on random tiles with
+       stalls
+     - pass
+   * - ``t2_empty_between_*``
+     - Every pass in the first layer, so that in RPCL and CPRL the empty
+       packets of later layers sit between full ones, with SOP and EPH
+     - pass
+   * - ``t2_read_stall_*``
+     - Random thresholds under 50% to 60% port B stalls and read latency up
+       to 100 clocks, so that many pass-table reads are in flight
+     - pass
    * - ``cs_rand_*``, ``cs_nostall_s3``
      - Random descriptors over several tiles, tile-part headers against the
        first tile, exact ``Psot``
@@ -634,19 +702,51 @@ initial state.
      - pass
 
 The bound checkers assert that the real run produces the tile-part sizes of
-the final dry run and takes every fill record. ``hd_t2_coder_chk`` asserts
+the final dry run and takes every fill record, that the head of the
+read-ahead queue holds while it waits, and that a block step never offers a
+contribution while the engine sends an open, close or clear. ``hd_t2_coder_chk`` asserts
 the handshakes of the coder, that a clear never meets a tree operation in
 flight, and the stuffing rule over the header byte stream outside SOP and
 EPH. The trial operation is driven only through the rate stage's dry run in
 the chained tests.
 
-The coder takes one contribution a clock, but the engine still steps one
-block at a time and reads the block's pass entries from port B in its step,
-so the packet stage is limited by the engine, not by the coder. On
-``t2_full_tile_s13`` (4,096 blocks of up to three passes, 544,627 bytes, 30%
-stalls and 20-clock read latency) the dry run and the real run together take
-330,086 clocks (``make test T=t2_full_tile_s13``). The throughput against the
-tile period has not been measured on the target tiles.
+The testbench prints the packet stage's clocks of every tile, from the job
+handshake to the last packet byte, and their sum over the test. The sums of
+the largest tests, before and after the read-ahead pipeline and with the
+same testbench, are listed below (``make test T=t2``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Clocks before
+     - Clocks after
+   * - ``t2_full_tile_s13``
+     - 240,891
+     - 93,314
+   * - ``t2_direct_s8``
+     - 296,353
+     - 246,114
+   * - ``t2_position_s9``
+     - 296,583
+     - 222,721
+   * - ``t2_four_comps_direct_s21``
+     - 289,552
+     - 230,380
+   * - ``t2_chain_long_s3``
+     - 265,352
+     - 244,709
+   * - ``t2_four_comps_s20``
+     - 263,081
+     - 209,778
+
+``t2_full_tile_s13`` holds 4,096 blocks of up to three passes and 544,627
+bytes, with 30% stalls and 20-clock read latency. Its tile, dry run
+included, takes 155,476 clocks against 329,528 before, and its packet stage
+is now bound by the body beats. The other tests hold blocks of up to 40 or
+148 passes, whose marking and header steps take one pass entry a clock. The
+throughput against the tile period has not been measured on the target
+tiles.
 
 
 8. Synthesis
@@ -663,16 +763,17 @@ are listed below.
    * - Figure
      - Value
    * - Standard cells
-     - 200,277
+     - 207,548
    * - Flops
-     - 36,987
+     - 39,109
    * - SRAM macros
      - 61
    * - Worst setup slack
      - +0.531 ns, packer intake to the pending-bit register
    * - Worst hold slack before placement
-     - -0.776 ns, block step into the segment memory macro
+     - -0.754 ns, level 9 of the header coder into its node macro
 
 The header coder's level memories take 79,000 cells and 14,300 flops, and
-``hd_t2_geom`` 29,900 cells. ``hd_cs`` was not synthesized with this
-revision.
+``hd_t2_geom`` 29,900 cells. The read-ahead takes 11,340 cells, of which
+6,455 are its queue of 16 steps in flops, and the block step 1,931.
+``hd_cs`` was not synthesized with this revision.

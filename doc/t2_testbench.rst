@@ -23,6 +23,8 @@ own.
 All stimulus comes from one xorshift generator seeded by ``+seed``. Each
 memory model has its own generator, seeded at reset from ``+seed`` and its
 stream number, so two tests that differ only in seed run different tiles.
+The packet sink draws its stalls from a further generator, so the tiles of
+a test do not change when the units' clock counts change.
 
 2. Components
 =============
@@ -257,6 +259,9 @@ The plusargs are listed below.
    * - ``+directed=N``
      - 0
      - Directed tile of section 3.5
+   * - ``+every=N``
+     - random
+     - Every-pass flag of every layer with ``+chain=0``
    * - ``+stall=P``, ``+latency=N``
      - 30, 20
      - Percent of stalled clocks on every channel, largest read latency
@@ -330,14 +335,22 @@ The tests of ``tests.list`` are listed below. They run with
        split where the order allows
    * - ``t2_fill_pair_s51``
      - Directed tile 8 with ``hd_t2`` alone
+   * - ``t2_one_pass_s52``, ``t2_one_pass_stall_s53``
+     - ``hd_t2`` alone with blocks of one pass and every pass in every
+       layer: directed tile 3 without stalls, and random tiles with stalls
+   * - ``t2_empty_between_s54``, ``t2_empty_between_s55``
+     - Every pass in every layer, RPCL and CPRL with SOP and EPH, so that
+       the empty packets of later layers sit between full ones
+   * - ``t2_read_stall_s56``, ``t2_read_stall_sop_s57``
+     - Random thresholds with 50% to 60% stalls and read latency up to 100
+       clocks, the second with SOP, EPH and up to 60 passes
 
 7. Results
 ==========
 
-All 51 lines of ``tests.list`` were run together with
-``make test T=t2 JOBS=2`` on the working tree of this revision, with the
-rate stage's fill steps and records in place. Every line passed, and the
-results are summarized below.
+All 57 lines of ``tests.list`` were run together with
+``make test T=t2 JOBS=2`` on the working tree of this revision. Every line
+passed, and the results are summarized below.
 
 .. list-table::
    :header-rows: 1
@@ -358,16 +371,16 @@ results are summarized below.
      - Directed tiles 4 to 7
    * - ``t2_fill_s39`` to ``t2_fill_pair_s51``
      - pass
-     - 1,328 fill records, 80 contributions ending inside a pass, 33 of
+     - 1,362 fill records, 87 contributions ending inside a pass, 36 of
        them in a pass that ends a segment
+   * - ``t2_one_pass_s52`` to ``t2_read_stall_sop_s57``
+     - pass
+     - Read-ahead cases of the packet stage
 
-No budgeted layer of the ``t2_fill_*`` tests fell below 97% of its budget
-outside the cases of section 10.1 of the encoder specification. One layer
-of ``t2_fill_rpcl_s48`` was counted as the terminate-all case.
-
-Note that the sink's random ``ready`` draws from the same generator as the
-tiles, so a change of the units' timing changes the tiles of later tile
-numbers in every test.
+Each tile line of a log ends with the packet stage's clocks, from the job
+handshake to the last packet byte, and the last lines give their sum over
+the test. The packet stage datasheet, section 7, lists the sums of the
+largest tests.
 
 8. Not Checked
 ==============

@@ -113,6 +113,7 @@ rtl/packet/hd_t2_walk.sv
 rtl/packet/hd_t2_fill.sv
 rtl/packet/hd_t2_parts.sv
 rtl/packet/hd_t2_order.sv
+rtl/packet/hd_t2_ahead.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv
 rtl/packet/hd_t2.sv

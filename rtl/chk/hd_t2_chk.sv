@@ -7,35 +7,40 @@ module hd_t2_chk
   import hd_pkg::*;
   import hd_t2_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             flush,
-    input logic                             arvalid,
-    input logic                             arready,
-    input logic      [    ADDR_W-1:0]       araddr,
-    input logic      [           7:0]       arlen,
-    input logic                             rvalid,
-    input logic                             rready,
-    input logic                             beats_ready,
-    input logic                             pkt_valid,
-    input logic                             pkt_ready,
-    input logic      [AXI_DATA_W-1:0]       pkt_data,
-    input logic      [           4:0]       pkt_count,
-    input logic                             start,
-    input hd_token_t                        job_tok,
-    input hd_token_t                        alloc_tok,
-    input logic                             alloc_valid,
-    input logic                             alloc_ready,
-    input logic                             finishing,
-    input logic      [    PART_W-1:0]       dry_parts,
-    input logic      [ PARTS_MAX-1:0][31:0] dry_bytes,
-    input logic      [    PART_W-1:0]       real_parts,
-    input logic      [ PARTS_MAX-1:0][31:0] real_bytes,
-    input logic                             fill_valid,
-    input logic                             fill_ready,
-    input logic      [           3:0]       fill_layer,
-    input logic                             fill_left,
-    input logic                             fill_overrun
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               flush,
+    input logic                               arvalid,
+    input logic                               arready,
+    input logic        [    ADDR_W-1:0]       araddr,
+    input logic        [           7:0]       arlen,
+    input logic                               rvalid,
+    input logic                               rready,
+    input logic                               beats_ready,
+    input logic                               pkt_valid,
+    input logic                               pkt_ready,
+    input logic        [AXI_DATA_W-1:0]       pkt_data,
+    input logic        [           4:0]       pkt_count,
+    input logic                               start,
+    input hd_token_t                          job_tok,
+    input hd_token_t                          alloc_tok,
+    input logic                               alloc_valid,
+    input logic                               alloc_ready,
+    input logic                               finishing,
+    input logic        [    PART_W-1:0]       dry_parts,
+    input logic        [ PARTS_MAX-1:0][31:0] dry_bytes,
+    input logic        [    PART_W-1:0]       real_parts,
+    input logic        [ PARTS_MAX-1:0][31:0] real_bytes,
+    input logic                               fill_valid,
+    input logic                               fill_ready,
+    input logic        [           3:0]       fill_layer,
+    input logic                               fill_left,
+    input logic                               fill_overrun,
+    input logic                               step_valid,
+    input logic                               step_turn,
+    input logic                               item_valid,
+    input logic                               item_ready,
+    input hd_t2_item_t                        item
 );
 
   default clocking cb @(posedge clk);
@@ -83,6 +88,12 @@ module hd_t2_chk
   // a record is out of the layer's packet order.
   a_fill_applied :
   assert property (finishing |-> !fill_left);
+
+  // block steps, which never meet an open, close or clear of the engine
+  a_item_hold :
+  assert property (item_valid && !item_ready |=> item_valid && $stable(item));
+  a_step_turn :
+  assert property (step_valid |-> step_turn);
 
   // after a clock of reset, no request or ready is raised
   a_reset_quiet :

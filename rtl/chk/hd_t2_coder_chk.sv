@@ -44,9 +44,11 @@ module hd_t2_coder_chk
   a_out_count :
   assert property (out_valid |-> out_count != '0 && out_count <= 5'd16);
 
-  // a clear never meets a tree operation in flight
+  // a clear or a new trial never meets a tree operation in flight
   a_clear_alone :
   assert property (in_valid && in_ready && in_op == COP_CLEAR |-> !tree_busy);
+  a_trial_drained :
+  assert property (in_valid && in_ready && in_op == COP_TRIAL |-> !tree_busy);
 
   a_idle_quiet :
   assert property (idle |-> !out_valid && !clearing);

@@ -132,14 +132,11 @@ module hd_t2
   // Real run
   // ---------------------------------------------------------------------------
 
-  hd_t2_engine #(
-      .DRY(1'b0)
-  ) u_engine (
+  hd_t2_engine u_engine (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
       .start         (start),
-      .rerun         (1'b0),
       .job           (job.job),
       .layout        (job.layout),
       .every_pass    (held_every),

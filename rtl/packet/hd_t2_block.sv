@@ -1,38 +1,33 @@
 // =============================================================================
 // hd_t2_block.sv
-// One code block's step of a precinct walk
+// Block steps of a walk: truncation, contribution, state
 // =============================================================================
 
 module hd_t2_block
   import hd_pkg::*;
   import hd_t2_pkg::*;
-#(
-    parameter bit DRY = 1'b0
-) (
+(
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           flush,
-    input  logic                           start,
     input  logic          [           1:0] mode,
     input  logic                           every,
     input  logic          [     SLOPE_W:0] threshold,
-    input  logic                           fill_hit,
-    input  logic          [    PASS_W-1:0] fill_passes,
-    input  logic          [     LEN_W-1:0] fill_bytes,
-    output logic                           fill_take,
-    input  hd_blk_state_t                  blk_in,
-    input  logic          [    ADDR_W-1:0] table_addr,
-    input  logic          [    ADDR_W-1:0] code_addr,
-    output logic                           done,
-    output hd_blk_state_t                  blk,
-    output logic          [     LEN_W-1:0] body_add,
+    input  logic                           item_valid,
+    output logic                           item_ready,
+    // the engine takes the position fields to the coder itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hd_t2_item_t                    item,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           contrib_valid,
     input  logic                           contrib_ready,
     output hd_contrib_t                    contrib,
-    output logic                           req_valid,
-    input  logic                           req_ready,
-    output logic          [    ADDR_W-1:0] req_addr,
-    output logic          [     LEN_W-1:0] req_bytes,
+    output logic                           blk_wr_en,
+    output logic          [   BLOCK_W-1:0] blk_wr_addr,
+    output hd_blk_state_t                  blk_wr_data,
+    output logic                           mark_new,
+    output logic                           body_valid,
+    output logic          [     LEN_W-1:0] body_add,
     input  logic                           beat_valid,
     output logic                           beat_take,
     input  logic          [AXI_DATA_W-1:0] beat_data,
@@ -40,38 +35,39 @@ module hd_t2_block
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [           3:0] beat_lo,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [           4:0] beat_count
+    input  logic          [           4:0] beat_count,
+    output logic                           busy
 );
 
   localparam logic [1:0] MODE_ZBP = 2'd0;
   localparam logic [1:0] MODE_INCL = 2'd1;
   localparam logic [1:0] MODE_HDR = 2'd2;
+  localparam logic [1:0] MODE_BODY = 2'd3;
 
   typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_ACT,
+    ST_HEAD,
     ST_TRUNC,
-    ST_INCL_MIN,
+    ST_MARK,
     ST_SEG_FETCH,
-    ST_SEG_EMIT,
-    ST_DONE
+    ST_SEG_EMIT
   } state_e;
 
-  state_e state;
-  logic   included;
-  logic   now;
-  logic   every_step;
-  logic   contrib_fire;
-  logic   req_sent;
-  logic   req_fire;
+  state_e                     state;
+  hd_blk_state_t              blk;
+  hd_blk_state_t              head;
+  logic                       included;
+  logic                       head_now;
+  logic                       contrib_fire;
+  logic          [PASS_W-1:0] head_passes;
 
+  assign head         = item.blk;
   assign included     = blk.done_passes != '0;
-  assign now          = blk.new_passes > blk.done_passes;
-  assign every_step   = every || (blk.passes == blk.done_passes);
+  assign head_now     = head.new_passes > head.done_passes;
   assign contrib_fire = contrib_valid && contrib_ready;
-  assign req_fire     = req_valid && req_ready;
-  assign done         = state == ST_DONE;
-  assign fill_take    = (state == ST_ACT) && (mode == MODE_INCL) && fill_hit;
+  assign busy         = item_valid || (state != ST_HEAD);
+
+  // a step without pass entries takes the record or every_pass point
+  assign head_passes  = head.filled ? head.new_passes : every ? head.passes : head.done_passes;
 
   // ---------------------------------------------------------------------------
   // Pass entries and codeword segments
@@ -85,6 +81,8 @@ module hd_t2_block
   logic           [PASS_W-1:0] seg_emit;
   logic           [ LEN_W-1:0] seg_start;
   logic           [       4:0] seg_lblock;
+  logic           [ LEN_W-1:0] seg_first_length;
+  logic           [       2:0] seg_first_log2;
   logic                        seg_read_pending;
   logic                        entry_half;
   // the reserved bits of a pass entry are not read
@@ -137,8 +135,24 @@ module hd_t2_block
   );
 
   // ---------------------------------------------------------------------------
-  // Header commands and reads
+  // Contributions
   // ---------------------------------------------------------------------------
+
+  logic head_emit;
+
+  // steps that leave in the clock they arrive
+  always_comb begin
+    head_emit = 1'b0;
+    if (item_valid && state == ST_HEAD) begin
+      if (item.band || mode == MODE_ZBP) begin
+        head_emit = 1'b1;
+      end else if (mode == MODE_INCL) begin
+        head_emit = !item.read;
+      end else if (mode == MODE_HDR) begin
+        head_emit = !head_now;
+      end
+    end
+  end
 
   always_comb begin
     contrib             = '0;
@@ -152,16 +166,24 @@ module hd_t2_block
     contrib.lblock_need = blk.lblock;
     contrib_valid       = 1'b0;
     case (state)
-      ST_ACT: begin
-        if (mode == MODE_ZBP) begin
-          contrib.op    = COP_LAYOUT;
-          contrib_valid = 1'b1;
-        end else if (mode == MODE_HDR) begin
-          contrib_valid = !now;
+      ST_HEAD: begin
+        contrib.included    = head.done_passes != '0;
+        contrib.new_passes  = '0;
+        contrib.zero_planes = head.zero_planes;
+        contrib.lblock      = head.lblock;
+        contrib.lblock_need = head.lblock;
+        contrib_valid       = head_emit;
+        if (item.band) begin
+          contrib.op = COP_BAND;
+        end else if (mode == MODE_ZBP) begin
+          contrib.op = COP_LAYOUT;
+        end else if (mode == MODE_INCL) begin
+          contrib.op    = COP_MARK;
+          contrib.first = (head.done_passes == '0) && (head_passes != '0);
         end
       end
       // every block is marked, so that the coder can follow the rows
-      ST_INCL_MIN: begin
+      ST_MARK: begin
         contrib.op    = COP_MARK;
         contrib.first = !included && (blk.new_passes != '0);
         contrib_valid = 1'b1;
@@ -172,33 +194,64 @@ module hd_t2_block
         contrib.last          = seg_emit + 1'b1 == seg_total;
         contrib.lblock_need   = seg_lblock;
         contrib.seg_count     = SEG_W'(1);
-        contrib.seg_length[0] = seg_rd_data[LEN_W-1:0];
-        contrib.seg_log2[0]   = seg_rd_data[LEN_W+2:LEN_W];
-        contrib_valid         = !seg_read_pending;
+        contrib.seg_length[0] = (seg_emit == '0) ? seg_first_length : seg_rd_data[LEN_W-1:0];
+        contrib.seg_log2[0]   = (seg_emit == '0) ? seg_first_log2 : seg_rd_data[LEN_W+2:LEN_W];
+        contrib_valid         = (seg_emit == '0) || !seg_read_pending;
       end
       default: ;
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // Block state and step results
+  // ---------------------------------------------------------------------------
+
+  logic head_body;
+
+  assign head_body = item_valid && (state == ST_HEAD) && !item.band && (mode == MODE_BODY);
+
   always_comb begin
-    req_valid = 1'b0;
-    req_addr  = table_addr + 32'd16 + (ADDR_W'(blk.done_passes) << 3);
-    req_bytes = LEN_W'(blk.new_passes - blk.done_passes) << 3;
-    if (state == ST_ACT) begin
-      case (mode)
-        MODE_INCL: begin
-          req_valid = !every_step && !fill_hit;
-          req_bytes = LEN_W'(blk.passes - blk.done_passes) << 3;
+    item_ready  = 1'b0;
+    blk_wr_en   = 1'b0;
+    blk_wr_addr = item.block;
+    blk_wr_data = blk;
+    mark_new    = 1'b0;
+    body_valid  = 1'b0;
+    body_add    = blk.new_length - blk.done_length;
+    case (state)
+      ST_HEAD: begin
+        blk_wr_data = head;
+        if (head_body) begin
+          item_ready = 1'b1;
+          blk_wr_en = head_now;
+          blk_wr_data.done_passes = head.new_passes;
+          blk_wr_data.done_length = head.new_length;
+        end else if (head_emit && contrib_fire) begin
+          item_ready = 1'b1;
+          if (mode == MODE_INCL && !item.band) begin
+            blk_wr_en = 1'b1;
+            blk_wr_data.new_passes = head_passes;
+            mark_new = head_passes > head.done_passes;
+          end
         end
-        MODE_HDR: req_valid = now && !req_sent;
-        MODE_ZBP: ;
-        default: begin
-          req_valid = now && (blk.new_length != blk.done_length);
-          req_addr  = code_addr + ADDR_W'(blk.done_length);
-          req_bytes = blk.new_length - blk.done_length;
+      end
+      ST_MARK: begin
+        if (contrib_fire) begin
+          item_ready = 1'b1;
+          blk_wr_en  = 1'b1;
+          mark_new   = blk.new_passes > blk.done_passes;
         end
-      endcase
-    end
+      end
+      ST_SEG_EMIT: begin
+        if (contrib_fire && contrib.last) begin
+          item_ready = 1'b1;
+          blk_wr_en = 1'b1;
+          blk_wr_data.lblock = seg_lblock;
+          body_valid = 1'b1;
+        end
+      end
+      default: ;
+    endcase
   end
 
   // ---------------------------------------------------------------------------
@@ -207,81 +260,41 @@ module hd_t2_block
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      state            <= ST_IDLE;
-      req_sent         <= 1'b0;
-      body_add         <= '0;
+      state            <= ST_HEAD;
+      blk              <= '0;
+      scan_pass        <= '0;
+      scan_end         <= '0;
+      trunc_best       <= '0;
+      seg_count        <= '0;
+      seg_total        <= '0;
+      seg_emit         <= '0;
+      seg_start        <= '0;
+      seg_lblock       <= '0;
+      seg_first_length <= '0;
+      seg_first_log2   <= '0;
       seg_read_pending <= 1'b0;
       entry_half       <= 1'b0;
     end else begin
       case (state)
-        ST_IDLE: begin
-          if (start) begin
-            blk      <= blk_in;
-            req_sent <= 1'b0;
-            body_add <= '0;
-            state    <= ST_ACT;
+        // a step with pass entries waits for them here
+        ST_HEAD: begin
+          blk        <= head;
+          scan_pass  <= head.done_passes;
+          trunc_best <= head.done_passes;
+          seg_count  <= '0;
+          seg_total  <= '0;
+          seg_start  <= head.done_length;
+          seg_lblock <= head.lblock;
+          entry_half <= 1'b0;
+          if (item_valid && !item.band && !head_emit && !head_body) begin
+            if (mode == MODE_INCL) begin
+              scan_end <= head.passes;
+              state    <= ST_TRUNC;
+            end else begin
+              scan_end <= head.new_passes;
+              state    <= ST_SEG_FETCH;
+            end
           end
-        end
-
-        ST_ACT: begin
-          case (mode)
-            MODE_ZBP: begin
-              if (contrib_fire) begin
-                state <= ST_DONE;
-              end
-            end
-
-            // fill record, every pass, or a threshold scan of the rest
-            MODE_INCL: begin
-              blk.filled <= fill_hit;
-              if (fill_hit) begin
-                blk.new_passes <= fill_passes;
-                blk.new_length <= fill_bytes;
-                state          <= ST_INCL_MIN;
-              end else if (every_step) begin
-                blk.new_passes <= every ? blk.passes : blk.done_passes;
-                state          <= ST_INCL_MIN;
-              end else if (req_fire) begin
-                scan_pass  <= blk.done_passes;
-                scan_end   <= blk.passes;
-                trunc_best <= blk.done_passes;
-                entry_half <= 1'b0;
-                state      <= ST_TRUNC;
-              end
-            end
-
-            // a block without new passes is one beat, else its pass
-            // entries are read for the segments
-            MODE_HDR: begin
-              if (!now) begin
-                if (contrib_fire) begin
-                  state <= ST_DONE;
-                end
-              end else if (req_fire) begin
-                req_sent   <= 1'b1;
-                scan_pass  <= blk.done_passes;
-                scan_end   <= blk.new_passes;
-                seg_count  <= '0;
-                seg_total  <= '0;
-                seg_start  <= blk.done_length;
-                seg_lblock <= blk.lblock;
-                entry_half <= 1'b0;
-                state      <= ST_SEG_FETCH;
-              end
-            end
-
-            // Body reads are only queued here and drain behind the walk, so
-            // read latency is paid once a packet.
-            default: begin
-              if (!now) begin
-                state <= ST_DONE;
-              end else if (blk.new_length == blk.done_length || req_fire) begin
-                blk.done_passes <= blk.new_passes;
-                blk.done_length <= blk.new_length;
-                state           <= ST_DONE;
-              end
-            end
-          endcase
         end
 
         // Hull slopes fall along the block, so the last hull point at or above
@@ -295,14 +308,14 @@ module hd_t2_block
             end
             if (entry_final) begin
               blk.new_passes <= entry_above ? scan_pass + 1'b1 : trunc_best;
-              state          <= ST_INCL_MIN;
+              state          <= ST_MARK;
             end
           end
         end
 
-        ST_INCL_MIN: begin
+        ST_MARK: begin
           if (contrib_fire) begin
-            state <= ST_DONE;
+            state <= ST_HEAD;
           end
         end
 
@@ -315,6 +328,10 @@ module hd_t2_block
               seg_total <= seg_total + 1'b1;
               seg_count <= '0;
               seg_start <= entry_end;
+              if (seg_total == '0) begin
+                seg_first_length <= entry_len;
+                seg_first_log2   <= entry_log2;
+              end
               if (entry_need > 6'(seg_lblock)) begin
                 seg_lblock <= 5'(entry_need);
               end
@@ -330,25 +347,20 @@ module hd_t2_block
           end
         end
 
+        // the first segment is held in flops, later ones come from the memory
         ST_SEG_EMIT: begin
           seg_read_pending <= 1'b0;
           if (contrib_fire) begin
             seg_read_pending <= 1'b1;
             if (contrib.last) begin
-              blk.lblock <= seg_lblock;
-              body_add   <= blk.new_length - blk.done_length;
-              if (DRY) begin
-                blk.done_passes <= blk.new_passes;
-                blk.done_length <= blk.new_length;
-              end
-              state <= ST_DONE;
+              state <= ST_HEAD;
             end else begin
               seg_emit <= seg_emit + 1'b1;
             end
           end
         end
 
-        default: state <= ST_IDLE;
+        default: state <= ST_HEAD;
       endcase
     end
   end

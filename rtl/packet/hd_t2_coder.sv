@@ -45,7 +45,9 @@ module hd_t2_coder
   logic   [              TAG_W-1:0] trial_number;
   logic                             accept;
 
-  assign in.ready = advance && !clearing && !((in.op == COP_CLEAR) && tree_busy);
+  // A clear or a new trial waits for the tree levels to empty, because the
+  // operations still in them read and stamp nodes with the trial number.
+  assign in.ready = advance && !clearing && !((in.op inside {COP_CLEAR, COP_TRIAL}) && tree_busy);
   assign accept   = in.valid && in.ready;
 
   // ---------------------------------------------------------------------------

@@ -1,19 +1,16 @@
 // =============================================================================
 // hd_t2_engine.sv
-// Packet sequencer shared by the dry and real runs
+// Packet sequencer of the real run
 // =============================================================================
 
 module hd_t2_engine
   import hd_pkg::*;
   import hd_t2_pkg::*;
-#(
-    parameter bit DRY = 1'b0
-) (
+(
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic                                           flush,
     input  logic                                           start,
-    input  logic                                           rerun,
     input  hd_job_t                                        job,
     input  hd_slot_layout_t                                layout,
     input  logic               [LAYERS_MAX-1:0]            every_pass,
@@ -36,7 +33,7 @@ module hd_t2_engine
            hd_axi_rd_if.client                             axi
 );
 
-  typedef enum logic [5:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_GEOM,
     ST_LOAD,
@@ -48,13 +45,10 @@ module hd_t2_engine
     ST_FLUSH_WAIT,
     ST_PKT_DONE,
     ST_PARTS,
+    ST_CLEAN,
     ST_WALK_START,
     ST_WALK,
-    ST_READ,
-    ST_LOAD_BLOCK,
-    ST_ACT,
-    ST_BODY_DRAIN,
-    ST_NEXT_BLOCK
+    ST_DRAIN
   } state_e;
 
   typedef enum logic [1:0] {
@@ -91,10 +85,7 @@ module hd_t2_engine
   logic         [PART_W-1:0] bin;
   logic                      walk_start;
   logic                      walk_done;
-  logic                      walk_block;
   hd_coder_op_e              walk_op;
-  logic         [CELL_W-1:0] block_x;
-  logic         [CELL_W-1:0] block_y;
 
   always_comb begin
     case (mode)
@@ -105,7 +96,7 @@ module hd_t2_engine
   end
 
   hd_t2_order #(
-      .DRY(DRY)
+      .DRY(1'b0)
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -127,10 +118,7 @@ module hd_t2_engine
       .walk_done (walk_done)
   );
 
-  // bands go straight to the coder, blocks wait for the block step
   assign walk_start = state == ST_WALK_START;
-  assign walk_block = (state == ST_WALK) && walk.valid && (walk.op != COP_BAND);
-  assign walk.ready = (state == ST_WALK) && ((walk.op != COP_BAND) || contrib.ready);
 
   // ---------------------------------------------------------------------------
   // Header coder, block state and reader
@@ -144,7 +132,7 @@ module hd_t2_engine
   logic        hdr_done_seen;
 
   hd_t2_coder #(
-      .DRY  (DRY),
+      .DRY  (1'b0),
       .TRIAL(1'b0)
   ) u_hdr (
       .clk  (clk),
@@ -157,11 +145,11 @@ module hd_t2_engine
   assign hdr_idle = hdr.idle;
 
   logic                        blk_rd_en;
+  logic          [BLOCK_W-1:0] blk_rd_addr;
   hd_blk_state_t               blk_rd_data;
   logic                        blk_wr_en;
   logic          [BLOCK_W-1:0] blk_wr_addr;
   hd_blk_state_t               blk_wr_data;
-  logic          [BLOCK_W-1:0] block_k;
 
   hd_ram_2p #(
       .WIDTH($bits(hd_blk_state_t)),
@@ -169,7 +157,7 @@ module hd_t2_engine
   ) u_blocks (
       .clk    (clk),
       .rd_en  (blk_rd_en),
-      .rd_addr(block_k),
+      .rd_addr(blk_rd_addr),
       .rd_data(blk_rd_data),
       .wr_en  (blk_wr_en),
       .wr_addr(blk_wr_addr),
@@ -206,13 +194,14 @@ module hd_t2_engine
   );
 
   // ---------------------------------------------------------------------------
-  // Walk state
+  // Tile state
   // ---------------------------------------------------------------------------
 
   logic            [ BLOCK_W:0] load_issued;
   logic            [ BLOCK_W:0] load_done;
   logic            [ADDR_W-1:0] load_addr;
   logic                         clear_sent;
+  logic                         nodes_clean;
   // only the pass count and zero bit-planes of a summary are needed here
   /* verilator lint_off UNUSEDSIGNAL */
   hd_blk_summary_t              summary;
@@ -225,10 +214,8 @@ module hd_t2_engine
 
   assign summary = hd_blk_summary_t'(fetch_data);
   assign fill_layer = it_layer[3:0];
-  assign fill_block = block_k;
   assign packet_bytes = hdr_bytes + body_bytes + (job_q.sop ? 32'd6 : 32'd0) +
                         (job_q.eph ? 32'd2 : 32'd0);
-
 
   // ---------------------------------------------------------------------------
   // Tile-parts
@@ -255,86 +242,115 @@ module hd_t2_engine
   );
 
   // ---------------------------------------------------------------------------
-  // Block step
+  // Read-ahead and block steps
   // ---------------------------------------------------------------------------
 
-  logic                       unit_done;
-  hd_blk_state_t              blk;
-  logic          [ LEN_W-1:0] unit_body;
-  logic                       unit_contrib_valid;
-  hd_contrib_t                unit_contrib;
-  logic                       unit_req_valid;
-  logic          [ADDR_W-1:0] unit_req_addr;
-  logic          [ LEN_W-1:0] unit_req_bytes;
-  logic                       unit_take;
-  logic          [ADDR_W-1:0] table_addr;
-  logic          [ADDR_W-1:0] code_addr;
+  logic                        ahead_req_valid;
+  logic          [ ADDR_W-1:0] ahead_req_addr;
+  logic          [  LEN_W-1:0] ahead_req_bytes;
+  logic                        ahead_busy;
+  logic                        item_valid;
+  logic                        item_ready;
+  hd_t2_item_t                 item;
+  logic                        step_valid;
+  hd_contrib_t                 step;
+  logic                        step_wr_en;
+  logic          [BLOCK_W-1:0] step_wr_addr;
+  hd_blk_state_t               step_wr_data;
+  logic                        step_new;
+  logic                        step_body_valid;
+  logic          [  LEN_W-1:0] step_body;
+  logic                        step_take;
+  logic                        step_busy;
+  logic                        pipe_idle;
+  logic                        step_turn;
+  logic                        body_turn;
+  logic                        out_fire;
+  logic          [        3:0] body_pending;
 
-  hd_t2_block #(
-      .DRY(DRY)
-  ) u_block (
+  hd_t2_ahead u_ahead (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .mode        (2'(mode)),
+      .every       (every_q[it_layer[3:0]]),
+      .table_base  (layout_q.table_base),
+      .table_stride(layout_q.table_stride),
+      .code_base   (layout_q.code_base),
+      .code_stride (layout_q.code_stride),
+      .walk        (walk),
+      .blk_rd_en   (blk_rd_en),
+      .blk_rd_addr (blk_rd_addr),
+      .blk_rd_data (blk_rd_data),
+      .fill_block  (fill_block),
+      .fill_take   (fill_take),
+      .fill_hit    (fill_hit),
+      .fill_passes (fill_passes),
+      .fill_bytes  (fill_bytes),
+      .req_valid   (ahead_req_valid),
+      .req_ready   (fetch_req_ready && state != ST_LOAD),
+      .req_addr    (ahead_req_addr),
+      .req_bytes   (ahead_req_bytes),
+      .item_valid  (item_valid),
+      .item_ready  (item_ready),
+      .item        (item),
+      .busy        (ahead_busy)
+  );
+
+  hd_t2_block u_block (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
-      .start        (state == ST_LOAD_BLOCK),
       .mode         (2'(mode)),
       .every        (every_q[it_layer[3:0]]),
       .threshold    (threshold_q[it_layer[3:0]]),
-      .fill_hit     (fill_hit),
-      .fill_passes  (fill_passes),
-      .fill_bytes   (fill_bytes),
-      .fill_take    (fill_take),
-      .blk_in       (blk_rd_data),
-      .table_addr   (table_addr),
-      .code_addr    (code_addr),
-      .done         (unit_done),
-      .blk          (blk),
-      .body_add     (unit_body),
-      .contrib_valid(unit_contrib_valid),
-      .contrib_ready(contrib.ready && state == ST_ACT),
-      .contrib      (unit_contrib),
-      .req_valid    (unit_req_valid),
-      .req_ready    (fetch_req_ready && state == ST_ACT),
-      .req_addr     (unit_req_addr),
-      .req_bytes    (unit_req_bytes),
-      .beat_valid   (fetch_valid && state == ST_ACT),
-      .beat_take    (unit_take),
+      .item_valid   (item_valid),
+      .item_ready   (item_ready),
+      .item         (item),
+      .contrib_valid(step_valid),
+      .contrib_ready(contrib.ready && step_turn),
+      .contrib      (step),
+      .blk_wr_en    (step_wr_en),
+      .blk_wr_addr  (step_wr_addr),
+      .blk_wr_data  (step_wr_data),
+      .mark_new     (step_new),
+      .body_valid   (step_body_valid),
+      .body_add     (step_body),
+      .beat_valid   (fetch_valid && !body_turn && state != ST_LOAD),
+      .beat_take    (step_take),
       .beat_data    (fetch_data),
       .beat_lo      (fetch_lo),
-      .beat_count   (fetch_count)
+      .beat_count   (fetch_count),
+      .busy         (step_busy)
   );
+
+  assign pipe_idle = !ahead_busy && !step_busy;
+  assign step_turn = !(state inside {ST_LOAD, ST_OPEN, ST_FLUSH, ST_CLEAN});
 
   // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
 
-  logic out_fire;
-  logic body_turn;
-  logic [3:0] body_pending;
-
-  // SOP, header and EPH come from the coder, the body from the reader
-  assign hdr.ready = DRY || (out_ready && !body_turn);
-  assign body_turn = mode == MODE_BODY;
+  // SOP, header and EPH come from the coder, the body from the reader. A
+  // body leaves while the next packet is marked, so the reader's beats
+  // belong to the output for as long as body reads are pending.
+  assign hdr.ready = out_ready && !body_turn;
+  assign body_turn = body_pending != '0;
   assign out_fire  = out_valid && out_ready;
 
   always_comb begin
-    out_valid = 1'b0;
-    out_data  = '0;
-    out_count = '0;
-    if (!DRY) begin
-      if (body_turn) begin
-        out_valid = fetch_valid;
-        out_data  = fetch_data >> (8 * fetch_lo);
-        out_count = fetch_count;
-      end else begin
-        out_valid = hdr.valid;
-        out_data  = hdr.data;
-        out_count = hdr.count;
-      end
+    if (body_turn) begin
+      out_valid = fetch_valid;
+      out_data  = fetch_data >> (8 * fetch_lo);
+      out_count = fetch_count;
+    end else begin
+      out_valid = hdr.valid;
+      out_data  = hdr.data;
+      out_count = hdr.count;
     end
   end
 
-  assign out_part_start = part_pending;
+  assign out_part_start = part_pending && !body_turn;
 
   // ---------------------------------------------------------------------------
   // Coder operations
@@ -342,33 +358,36 @@ module hd_t2_engine
 
   always_comb begin
     contrib.valid       = 1'b0;
-    contrib.op          = COP_CLEAR;
+    contrib.op          = step.op;
     contrib.trial       = 1'b0;
     contrib.sop         = job_q.sop;
     contrib.eph         = job_q.eph;
     contrib.nonempty    = any_new;
     contrib.packet      = packet_index;
     contrib.layer       = it_layer;
-    contrib.width       = walk.width;
-    contrib.height      = walk.height;
-    contrib.base        = walk.base;
-    contrib.x           = block_x;
-    contrib.y           = block_y;
-    contrib.first       = unit_contrib.first;
-    contrib.last        = unit_contrib.last;
-    contrib.included    = unit_contrib.included;
-    contrib.new_passes  = unit_contrib.new_passes;
-    contrib.zero_planes = unit_contrib.zero_planes;
-    contrib.lblock      = unit_contrib.lblock;
-    contrib.lblock_need = unit_contrib.lblock_need;
-    contrib.seg_count   = unit_contrib.seg_count;
-    contrib.seg_length  = unit_contrib.seg_length;
-    contrib.seg_log2    = unit_contrib.seg_log2;
+    contrib.width       = item.x;
+    contrib.height      = item.y;
+    contrib.base        = item.block;
+    contrib.x           = item.x;
+    contrib.y           = item.y;
+    contrib.first       = step.first;
+    contrib.last        = step.last;
+    contrib.included    = step.included;
+    contrib.new_passes  = step.new_passes;
+    contrib.zero_planes = step.zero_planes;
+    contrib.lblock      = step.lblock;
+    contrib.lblock_need = step.lblock_need;
+    contrib.seg_count   = step.seg_count;
+    contrib.seg_length  = step.seg_length;
+    contrib.seg_log2    = step.seg_log2;
     case (state)
-      ST_LOAD: contrib.valid = !clear_sent;
-      ST_WALK: begin
-        contrib.op    = COP_BAND;
-        contrib.valid = walk.valid && (walk.op == COP_BAND);
+      ST_LOAD: begin
+        contrib.op    = COP_CLEAR;
+        contrib.valid = !clear_sent;
+      end
+      ST_CLEAN: begin
+        contrib.op    = COP_CLEAR;
+        contrib.valid = 1'b1;
       end
       ST_OPEN: begin
         contrib.op    = COP_OPEN;
@@ -378,42 +397,31 @@ module hd_t2_engine
         contrib.op    = COP_CLOSE;
         contrib.valid = 1'b1;
       end
-      ST_ACT: begin
-        contrib.op    = unit_contrib.op;
-        contrib.valid = unit_contrib_valid;
-      end
-      default: ;
+      default: contrib.valid = step_valid;
     endcase
   end
 
   // ---------------------------------------------------------------------------
-  // Reads
+  // Reads and block state
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    fetch_req_valid = 1'b0;
-    fetch_req_addr  = load_addr;
-    fetch_req_bytes = LEN_W'(16);
+    fetch_req_valid = ahead_req_valid;
+    fetch_req_addr  = ahead_req_addr;
+    fetch_req_bytes = ahead_req_bytes;
     if (state == ST_LOAD) begin
       fetch_req_valid = load_issued != (BLOCK_W + 1)'(layout_q.blocks);
-    end else if (state == ST_ACT) begin
-      fetch_req_valid = unit_req_valid;
-      fetch_req_addr  = unit_req_addr;
-      fetch_req_bytes = unit_req_bytes;
+      fetch_req_addr  = load_addr;
+      fetch_req_bytes = LEN_W'(16);
     end
   end
 
-  assign fetch_ready = (state == ST_LOAD) ||
-                       ((state == ST_ACT) && unit_take) ||
-                       (body_turn && out_ready);
-
-  // block state
-  assign blk_rd_en = state == ST_READ;
+  assign fetch_ready = (state == ST_LOAD) || (!body_turn && step_take) || (body_turn && out_ready);
 
   always_comb begin
-    blk_wr_en   = 1'b0;
-    blk_wr_addr = block_k;
-    blk_wr_data = blk;
+    blk_wr_en   = step_wr_en;
+    blk_wr_addr = step_wr_addr;
+    blk_wr_data = step_wr_data;
     if (state == ST_LOAD) begin
       blk_wr_en = fetch_valid;
       blk_wr_addr = BLOCK_W'(load_done);
@@ -421,8 +429,6 @@ module hd_t2_engine
       blk_wr_data.passes = summary.passes;
       blk_wr_data.zero_planes = PLANE_W'(summary.zero_planes);
       blk_wr_data.lblock = 5'd3;
-    end else if (state == ST_NEXT_BLOCK) begin
-      blk_wr_en = mode != MODE_ZBP;
     end
   end
 
@@ -448,13 +454,11 @@ module hd_t2_engine
     if (!rst_n || flush) begin
       state         <= ST_IDLE;
       mode          <= MODE_ZBP;
-      block_k       <= '0;
-      block_x       <= '0;
-      block_y       <= '0;
       load_issued   <= '0;
       load_done     <= '0;
       load_addr     <= '0;
       clear_sent    <= 1'b0;
+      nodes_clean   <= 1'b0;
       geom_started  <= 1'b0;
       any_new       <= 1'b0;
       body_bytes    <= '0;
@@ -464,20 +468,23 @@ module hd_t2_engine
       hdr_done_seen <= 1'b0;
       body_pending  <= '0;
     end else begin
-      if (out_fire) begin
+      if (out_fire && !body_turn) begin
         part_pending <= 1'b0;
       end
-      body_pending <= body_pending + 4'(fetch_fire && body_turn) -
+      body_pending <= body_pending + 4'(fetch_fire && mode == MODE_BODY) -
                       4'(body_turn && fetch_valid && out_ready && fetch_last);
+      if (step_new) begin
+        any_new <= 1'b1;
+      end
+      if (step_body_valid) begin
+        body_bytes <= body_bytes + 32'(step_body);
+      end
 
       case (state)
         ST_IDLE: begin
           if (start) begin
-            // a rerun keeps the job of the previous run
-            if (!rerun) begin
-              job_q    <= job;
-              layout_q <= layout;
-            end
+            job_q        <= job;
+            layout_q     <= layout;
             every_q      <= every_pass;
             threshold_q  <= threshold;
             state        <= ST_GEOM;
@@ -485,8 +492,9 @@ module hd_t2_engine
             geom_started <= 1'b0;
             load_issued  <= '0;
             load_done    <= '0;
-            load_addr    <= rerun ? layout_q.table_base : layout.table_base;
-            clear_sent   <= 1'b0;
+            load_addr    <= layout.table_base;
+            clear_sent   <= nodes_clean;
+            nodes_clean  <= 1'b0;
             packet_index <= '0;
           end
         end
@@ -534,19 +542,23 @@ module hd_t2_engine
 
         ST_PKT_WAIT: begin
           if (iter_done) begin
-            state <= ST_PARTS;
+            if (!body_turn) begin
+              state <= ST_PARTS;
+            end
           end else if (iter_ready) begin
             state <= ST_PKT_SETUP;
           end
         end
 
         ST_PKT_SETUP: begin
-          any_new       <= 1'b0;
-          body_bytes    <= '0;
-          hdr_done_seen <= 1'b0;
-          mode          <= MODE_INCL;
-          part_pending  <= !DRY && new_part;
-          state         <= ST_WALK_START;
+          if (pipe_idle) begin
+            any_new       <= 1'b0;
+            body_bytes    <= '0;
+            hdr_done_seen <= 1'b0;
+            mode          <= MODE_INCL;
+            part_pending  <= new_part;
+            state         <= ST_WALK_START;
+          end
         end
 
         ST_OPEN: begin
@@ -569,7 +581,7 @@ module hd_t2_engine
             hdr_bytes     <= hdr.bytes - (job_q.sop ? 32'd6 : 32'd0) - (job_q.eph ? 32'd2 : 32'd0);
           end
           if ((hdr_done_seen || hdr.done) && hdr_idle) begin
-            if (any_new && !DRY) begin
+            if (any_new) begin
               mode  <= MODE_BODY;
               state <= ST_WALK_START;
             end else begin
@@ -586,7 +598,16 @@ module hd_t2_engine
 
         ST_PARTS: begin
           if (parts_collected) begin
-            state <= ST_IDLE;
+            state <= ST_CLEAN;
+          end
+        end
+
+        // The nodes are cleared for the next tile while this stage waits
+        // for it, so the clear is not paid at the next tile start.
+        ST_CLEAN: begin
+          if (hdr_fire) begin
+            nodes_clean <= 1'b1;
+            state       <= ST_IDLE;
           end
         end
 
@@ -600,49 +621,19 @@ module hd_t2_engine
 
         ST_WALK: begin
           if (walk_done) begin
+            state <= (mode == MODE_ZBP) ? ST_PRE_WAIT : ST_DRAIN;
+          end
+        end
+
+        // every step of the walk has reached the coder and block state
+        ST_DRAIN: begin
+          if (pipe_idle) begin
             case (mode)
-              MODE_ZBP:  state <= ST_PRE_WAIT;
               MODE_INCL: state <= ST_OPEN;
               MODE_HDR:  state <= ST_FLUSH;
-              default:   state <= ST_BODY_DRAIN;
+              default:   state <= ST_PKT_DONE;
             endcase
-          end else if (walk_block) begin
-            block_k <= walk.block;
-            block_x <= walk.x;
-            block_y <= walk.y;
-            state   <= ST_READ;
           end
-        end
-
-        // slot addresses of the block, one multiply a port
-        ST_READ: begin
-          table_addr <= layout_q.table_base + ADDR_W'(block_k) * ADDR_W'(layout_q.table_stride);
-          code_addr  <= layout_q.code_base + ADDR_W'(block_k) * ADDR_W'(layout_q.code_stride);
-          state      <= ST_LOAD_BLOCK;
-        end
-
-        ST_LOAD_BLOCK: begin
-          state <= ST_ACT;
-        end
-
-        ST_ACT: begin
-          if (unit_done) begin
-            if (mode == MODE_INCL && blk.new_passes > blk.done_passes) begin
-              any_new <= 1'b1;
-            end
-            body_bytes <= body_bytes + 32'(unit_body);
-            state      <= ST_NEXT_BLOCK;
-          end
-        end
-
-        ST_BODY_DRAIN: begin
-          if (body_pending == '0) begin
-            state <= ST_PKT_DONE;
-          end
-        end
-
-        ST_NEXT_BLOCK: begin
-          state <= ST_WALK;
         end
 
         default: state <= ST_IDLE;

@@ -98,6 +98,7 @@ module hd_t2_fetch
   logic [ CNT_W-1:0] buffered;
   logic [   CNT_W:0] room;
   logic              issue;
+  logic              issue_last;
   logic              running;
   logic [ADDR_W-1:0] first_beat;
   logic [ADDR_W-4:0] end_beat;
@@ -109,8 +110,12 @@ module hd_t2_fetch
   assign burst_max = (to_page < 9'(AXI_LEN_MAX)) ? 5'(to_page) : 5'(AXI_LEN_MAX);
   assign burst = (ar_beats < LEN_W'(burst_max)) ? 5'(ar_beats) : burst_max;
   assign room = (CNT_W + 1)'(DEPTH) - (CNT_W + 1)'(inflight) - (CNT_W + 1)'(buffered);
-  assign issue = running && ar_active && !axi.arvalid && (room >= (CNT_W + 1)'(burst));
-  assign ar_req_ready = !ar_active;
+  // A burst may follow the one being accepted, and the next request is
+  // taken in the clock of its predecessor's last burst.
+  assign issue = running && ar_active && (!axi.arvalid || axi.arready) &&
+                 (room >= (CNT_W + 1)'(burst));
+  assign issue_last = ar_beats == LEN_W'(burst);
+  assign ar_req_ready = !ar_active || (issue && issue_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -129,18 +134,20 @@ module hd_t2_fetch
         axi.arvalid <= 1'b0;
       end
 
-      // empty requests produce no beat and are dropped here
-      if (!ar_active && ar_req_valid) begin
-        ar_addr   <= first_beat;
-        ar_beats  <= LEN_W'(end_beat - (ADDR_W - 3)'(first_beat[ADDR_W-1:4]));
-        ar_active <= ar_req[LEN_W-1:0] != '0;
-      end else if (issue) begin
+      if (issue) begin
         axi.arvalid <= 1'b1;
         axi.araddr  <= ar_addr;
         axi.arlen   <= 8'(burst - 5'd1);
         ar_addr     <= ar_addr + (ADDR_W'(burst) << 4);
         ar_beats    <= ar_beats - LEN_W'(burst);
-        ar_active   <= ar_beats != LEN_W'(burst);
+        ar_active   <= !issue_last;
+      end
+
+      // empty requests produce no beat and are dropped here
+      if (ar_req_valid && ar_req_ready) begin
+        ar_addr   <= first_beat;
+        ar_beats  <= LEN_W'(end_beat - (ADDR_W - 3)'(first_beat[ADDR_W-1:4]));
+        ar_active <= ar_req[LEN_W-1:0] != '0;
       end
 
       inflight <= inflight + (issue ? CNT_W'(burst) : '0) - CNT_W'(axi.rvalid && axi.rready);

@@ -172,6 +172,17 @@ package hd_t2_pkg;
     logic               filled;
   } hd_blk_state_t;
 
+  // One walk step of the real run between the read-ahead and the block step.
+  // A band step carries width, height and leaf base in x, y and block.
+  typedef struct packed {
+    logic               band;
+    logic               read;
+    logic [BLOCK_W-1:0] block;
+    logic [CELL_W-1:0]  x;
+    logic [CELL_W-1:0]  y;
+    hd_blk_state_t      blk;
+  } hd_t2_item_t;
+
   // Pass-count codeword, left to right in the low bits
   function automatic logic [BITS_W+BITS_COUNT_W-1:0] pass_code(input logic [PASS_W-1:0] passes);
     logic [      BITS_W-1:0] bits;

@@ -161,18 +161,20 @@ module hd_t2_walk
           state   <= W_OFFER;
         end
 
+        // raster order inside the precinct-band, a block a clock along a row
         W_OFFER: begin
           if (walk_fire) begin
-            state <= W_NEXT;
+            if (cell_x + 1'b1 < cell_x1) begin
+              cell_x  <= cell_x + 1'b1;
+              block_k <= block_k + 1'b1;
+            end else begin
+              state <= W_NEXT;
+            end
           end
         end
 
-        // raster order inside the precinct-band
         W_NEXT: begin
-          if (cell_x + 1'b1 < cell_x1) begin
-            cell_x <= cell_x + 1'b1;
-            state  <= W_BLOCK;
-          end else if (cell_y + 1'b1 < cell_y1) begin
+          if (cell_y + 1'b1 < cell_y1) begin
             cell_x <= cell_x0;
             cell_y <= cell_y + 1'b1;
             state  <= W_ROW;

@@ -66,11 +66,13 @@ module tb_t2;
   int              force_eph = -1;
   int              force_tp = -1;
   int              force_style = -1;
+  int              force_every = -1;
   int              style_mask = 63;
   int              blocks_max = 600;
   int              model_only = 0;
   longint          limit = 4_000_000;
   longint          cycle = 0;
+  longint          packet_clocks = 0;
 
   // ---------------------------------------------------------------------------
   // Random numbers
@@ -89,6 +91,17 @@ module tb_t2;
 
   function automatic int unsigned rnd(int unsigned lo, int unsigned hi);
     return lo + (next_random() % (hi - lo + 1));
+  endfunction
+
+  // The sink's stalls draw from a generator of their own, so that the tiles
+  // of a test do not depend on the design's clock count.
+  longint unsigned stall_state;
+
+  function automatic int unsigned stall_draw();
+    stall_state ^= stall_state >> 12;
+    stall_state ^= stall_state << 25;
+    stall_state ^= stall_state >> 27;
+    return 32'((stall_state * 64'h2545_F491_4F6C_DD1D) >> 32) % 100;
   endfunction
 
   function automatic void fail(string why);
@@ -180,8 +193,8 @@ module tb_t2;
           check_arrival();
         end
       end
-      pkt.ready      <= rnd(0, 99) >= stall_pct;
-      pkt.plan_ready <= rnd(0, 99) >= stall_pct;
+      pkt.ready      <= stall_draw() >= stall_pct;
+      pkt.plan_ready <= stall_draw() >= stall_pct;
     end
   end
 
@@ -317,6 +330,7 @@ module tb_t2;
     for (int l = 0; l < 16; l++) begin
       every_pass[l] = chain ? 1'b1 : 1'(rnd(0, 3) == 0);
       threshold[l]  = rnd(0, 65536);
+      if (force_every >= 0) every_pass[l] = 1'(force_every);
       budget[l]     = 0;
       if (directed == 5) begin
         every_pass[l] = chain;
@@ -713,6 +727,8 @@ module tb_t2;
 
   task automatic run_tile(int t);
     longint began;
+    longint packet_began;
+    longint packet_ended;
     began = cycle;
     if (verbose)
       $display("tile %0d: box %0d %0d %0d %0d, %0d comps, prog %0d, layers %0d, sop %0d eph %0d tp %0d, %0d blocks, %0d packets, %0d bytes",
@@ -808,11 +824,14 @@ module tb_t2;
     job_t2.tok    <= hd_token_t'(t);
     job_t2.valid  <= 1'b1;
     do @(negedge clk); while (!job_t2.ready);
+    packet_began = cycle;
     @(posedge clk);
     job_t2.valid <= 1'b0;
 
     // every byte, then nothing more for a while
     while (got.size() < want.size()) @(posedge clk);
+    packet_ended = cycle;
+    packet_clocks += packet_ended - packet_began;
     repeat (200) @(posedge clk);
     if (got.size() != want.size())
       fail($sformatf("tile %0d: %0d bytes, model %0d", t, got.size(), want.size()));
@@ -835,9 +854,9 @@ module tb_t2;
     end
     check_markers(t);
     check_directed();
-    $display("tile %0d: prog %0d, %0d blocks, %0d packets, %0d tile-parts, %0d bytes match, %0d clocks",
+    $display("tile %0d: prog %0d, %0d blocks, %0d packets, %0d tile-parts, %0d bytes match, %0d clocks, packet stage %0d",
              t, prog, tile.blocks.size(), tile.packets.size(), part_bytes.size(), want.size(),
-             cycle - began);
+             cycle - began, packet_ended - packet_began);
   endtask
 
   // First wrong byte, reported as it arrives so that the packet is named
@@ -946,11 +965,13 @@ module tb_t2;
     void'($value$plusargs("eph=%d", force_eph));
     void'($value$plusargs("tp=%d", force_tp));
     void'($value$plusargs("style=%d", force_style));
+    void'($value$plusargs("every=%d", force_every));
     void'($value$plusargs("style_mask=%d", style_mask));
     void'($value$plusargs("blocks_max=%d", blocks_max));
     void'($value$plusargs("limit=%d", limit));
     void'($value$plusargs("model_only=%d", model_only));
     rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
+    stall_state = (longint'(seed) + 1) * 64'hD6E8_FEB8_6659_FD93;
     if (directed == 8) budgets = 1;
     hd_model_tables::build();
     model_mem = new();
@@ -989,6 +1010,7 @@ module tb_t2;
     $display("contributions ending inside a pass: %0d, of them in a pass that ends a segment: %0d",
              cut_passes, cut_segment_ends);
     if (!chain) $display("fill records sent by the testbench: %0d", fill_record_count);
+    $display("packet stage clocks over all tiles: %0d", packet_clocks);
     if (budgets) begin
       $display("budgeted tiles: %0d, with an impossible budget: %0d", budget_tiles,
                impossible_tiles);
