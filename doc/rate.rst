@@ -93,9 +93,10 @@ segments. The fields of a slot are listed below.
 The slots hold the contribution at the upper bisection threshold (the last
 that fitted), at the lower threshold (the last that did not) and at the
 running trial. Their roles are kept once for the tile and change together
-after each decision, so a decision writes no memory. Each layer starts with
-the upper slot at the committed end and the lower slot at the block's last
-pass.
+after each bisection decision, so such a decision writes no memory. A kept
+fill trial writes the new point into the upper slot of its one block. Each
+layer starts with the upper slot at the committed end and the lower slot at
+the block's last pass.
 
 1.3 Sweeps
 ----------
@@ -125,6 +126,19 @@ counted on the marking walk. A trial fits when the committed bytes of the
 earlier layers, the sweep total and 14 bytes for each tile-part opened
 through this layer are together within the effective budget.
 
+A fill trial changes one block, and the headers of the other packets do not
+depend on it, so a fill sweep codes one packet. The walk first searches,
+marking blocks without sending them to the coder, until the packet that
+holds the block to try. That packet is then coded twice, with the kept
+contributions and with the block's trial point, each as a coder trial of
+its own. The sweep total is the kept total less the bytes of the first run
+plus those of the second. The coder must be empty before the second run,
+because it stamps tree writes with the trial number current at the write.
+The walk then stays on that packet, and the next fill sweep takes up its
+search there unless the block it starts from lies earlier in the walk, in
+which case the search starts from the first packet. The kept totals are
+those of the base sweep, then of each sweep or fill trial that is kept.
+
 1.4 Layer sequence
 ------------------
 
@@ -136,10 +150,12 @@ Each searched layer runs the sweeps below, in this order.
    commit sweep follows at once.
 2. Sixteen bisection sweeps at mid = (lo + hi) >> 1. A fitting trial becomes
    the upper slot, another the lower slot. T_l is the final hi.
-3. Fill step 1. One sweep per block with a hull point after its point,
-   trying that point. A sweep names its block by its place in the walk and
-   passes over blocks without a candidate, so such a block costs no sweep.
-4. Fill step 2. Sweeps that add the block's next pass whole while it fits.
+3. Fill step 1. One one-packet sweep per block with a hull point after its
+   point, trying that point. A sweep names its block by its place in the
+   walk and passes over blocks without a candidate, so such a block costs
+   no sweep.
+4. Fill step 2. One-packet sweeps that add the block's next pass whole
+   while it fits.
    The first pass that does not fit is cut. The byte count is bisected on
    the total without header bit stuffing, then steps down, skipping counts
    whose last byte (read from the tile slot) is 0xFF, until the exact total
@@ -324,12 +340,14 @@ The state of the parts of the stage in this build is listed below.
      - Read again from its pass entries at each code operation, so such a
        contribution costs a clock for every four of its passes
    * - Fill trials
-     - Each trial is a sweep of the whole layer, although it changes one
-       packet, so the fill steps cost far more clocks than the bisection
+     - One packet each, with the search kept from one trial to the next.
+       A search still walks the packets between two tried blocks one
+       precinct at a time, so a fill trial costs the walk of those packets
+       and two runs of one packet through the coder
    * - Timing at 64 MHz, slow corner
-     - Not met. Before placement the unit fails by 2.7 ns, and every
-       failing path lies inside its header coder instance. The rate stage's
-       own logic meets the clock.
+     - Met before placement with 0.481 ns of setup slack (219,855 cells),
+       on a path from a slot macro through the source's operation handshake
+       into the walker. Hold slack before placement is -0.650 ns.
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
      - Not measured, because ``make perf`` has no such tile yet
 

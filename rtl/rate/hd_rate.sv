@@ -189,17 +189,23 @@ module hd_rate
   hd_t2_contrib_if contrib_bus ();
   hd_t2_hdr_if hdr_bus ();
 
-  logic              walk_go;
-  logic              sweep_go;
-  logic              walk_started;
-  logic              walk_tile;
-  logic              walk_busy;
-  logic [       3:0] walk_layer;
+  logic                      walk_go;
+  logic                      sweep_go;
+  logic                      walk_started;
+  logic                      walk_tile;
+  logic                      walk_busy;
+  logic         [       3:0] walk_layer;
 
-  logic              packet_nonempty;
-  logic [       4:0] walk_packet_layer;
-  logic [PART_W-1:0] walk_packet_bin;
-  logic [      15:0] walk_packet;
+  logic                      packet_nonempty;
+  logic                      one_packet;
+  logic                      resume;
+  logic                      parked;
+  logic         [ BLOCK_W:0] packet_base;
+  logic                      fill_found;
+  hd_rate_run_e              walk_run;
+  logic         [       4:0] walk_packet_layer;
+  logic         [PART_W-1:0] walk_packet_bin;
+  logic         [      15:0] walk_packet;
 
   hd_rate_walk u_walk (
       .clk         (clk),
@@ -209,8 +215,14 @@ module hd_rate
       .tile_start  (walk_tile),
       .layer_start (sweep_go),
       .layer       (walk_layer),
+      .one_packet  (one_packet),
+      .resume      (resume),
       .busy        (walk_busy),
+      .parked      (parked),
       .nonempty    (packet_nonempty),
+      .found       (fill_found),
+      .coder_idle  (hdr_bus.idle),
+      .run         (walk_run),
       .walk        (walk_bus),
       .packet_layer(walk_packet_layer),
       .packet_bin  (walk_packet_bin),
@@ -219,13 +231,13 @@ module hd_rate
 
   hd_rate_sweep_e                      sweep;
   logic                                commit;
+  logic                                keep;
   logic           [THRESH_W-1:0]       sweep_threshold;
   logic           [   BLOCK_W:0]       fill_from;
   logic           [   LEN_W-1:0]       cut_count;
   logic           [         1:0]       role_hi;
   logic           [         1:0]       role_lo;
   logic           [         1:0]       role_trial;
-  logic                                fill_found;
   logic           [   BLOCK_W:0]       fill_ordinal;
   logic           [ BLOCK_W-1:0]       fill_block;
   logic           [   LEN_W-1:0]       fill_start;
@@ -238,6 +250,7 @@ module hd_rate
   logic           [  PASS_W-1:0]       record_passes;
   logic           [   LEN_W-1:0]       record_bytes;
   logic                                packet_valid;
+  logic                                packet_kept;
   logic           [  PART_W-1:0]       packet_bin;
   logic           [        31:0]       packet_body;
   logic                                prepare;
@@ -271,6 +284,9 @@ module hd_rate
       .sop               (job_q.sop),
       .eph               (job_q.eph),
       .walk_start        (walk_go),
+      .resume            (resume),
+      .packet_base       (packet_base),
+      .run               (walk_run),
       .nonempty          (packet_nonempty),
       .busy              (source_busy),
       .fill_found        (fill_found),
@@ -287,6 +303,7 @@ module hd_rate
       .record_passes     (record_passes),
       .record_bytes      (record_bytes),
       .packet_valid      (packet_valid),
+      .packet_kept       (packet_kept),
       .packet_bin        (packet_bin),
       .packet_body       (packet_body),
       .info_valid        (info_valid),
@@ -355,9 +372,12 @@ module hd_rate
       .tile_start    (state == ST_LOAD),
       .sweep_go      (sweep_go),
       .commit        (commit),
+      .one_packet    (one_packet),
+      .keep          (keep),
       .walk_busy     (walk_busy),
       .source_busy   (source_busy),
       .packet_valid  (packet_valid),
+      .packet_kept   (packet_kept),
       .packet_bin    (packet_bin),
       .packet_body   (packet_body),
       .packet_room   (packet_room),
@@ -421,6 +441,7 @@ module hd_rate
       .sweep_go       (sweep_go),
       .sweep          (sweep),
       .commit         (commit),
+      .keep           (keep),
       .layer          (walk_layer),
       .sweep_threshold(sweep_threshold),
       .fill_from      (fill_from),
@@ -449,8 +470,10 @@ module hd_rate
       .fill_mark_block(fill_mark_block)
   );
 
-  assign walk_tile = state == ST_LAYOUT && !walk_busy && !walk_started;
-  assign walk_go   = sweep_go || walk_tile;
+  assign walk_tile  = state == ST_LAYOUT && !walk_busy && !walk_started;
+  assign one_packet = sweep inside {SWEEP_FILL_HULL, SWEEP_FILL_WHOLE, SWEEP_FILL_CUT};
+  assign resume     = one_packet && parked && fill_from >= packet_base;
+  assign walk_go    = sweep_go || walk_tile;
 
   // ---------------------------------------------------------------------------
   // Pass entries from DRAM

@@ -34,6 +34,7 @@ module hd_rate_ctrl
     output logic                                          sweep_go,
     output hd_rate_sweep_e                                sweep,
     output logic                                          commit,
+    output logic                                          keep,
     output logic           [           3:0]               layer,
     output logic           [  THRESH_W-1:0]               sweep_threshold,
     output logic           [     BLOCK_W:0]               fill_from,
@@ -142,6 +143,12 @@ module hd_rate_ctrl
   // bisection trial the lower one.
   logic keep_trial;
   logic lower_trial;
+  logic base_kept;
+
+  // A fill trial changes one block, so a kept one rewrites that block's
+  // upper slot instead of changing roles. The tally keeps the totals of
+  // every kept sweep for the one-packet sweeps that follow.
+  assign keep = keep_trial || fill_mark || base_kept;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -168,7 +175,7 @@ module hd_rate_ctrl
   assign last_layer = 5'(layer) + 1'b1 == layers;
   assign sweep_go    = (state inside {ST_BASE, ST_SEARCH, ST_HULL, ST_WHOLE, ST_CUT_SEARCH,
                                       ST_CUT_TRY, ST_COMMIT}) && !running && !sweep_done &&
-                       !keep_trial && !lower_trial;
+                       !keep_trial && !lower_trial && !fill_mark;
   assign byte_req = state == ST_CUT_WAIT && !byte_asked;
   assign byte_block = cut_block;
   assign byte_offset = cut_start + count - 1'b1;
@@ -206,11 +213,13 @@ module hd_rate_ctrl
       marks           <= '0;
       keep_trial      <= 1'b0;
       lower_trial     <= 1'b0;
+      base_kept       <= 1'b0;
     end else begin
       prepare     <= 1'b0;
       fill_mark   <= 1'b0;
       keep_trial  <= 1'b0;
       lower_trial <= 1'b0;
+      base_kept   <= 1'b0;
       if (fill_mark) begin
         marks <= marks + 1'b1;
       end
@@ -268,6 +277,7 @@ module hd_rate_ctrl
 
         ST_BASE: begin
           if (running && sweep_done) begin
+            base_kept   <= 1'b1;
             base_total  <= trial_total;
             effective   <= budgeted[layer] ? budget[layer] : '1;
             empty_bytes <= '0;
@@ -345,7 +355,6 @@ module hd_rate_ctrl
               state     <= ST_WHOLE;
             end else begin
               if (fits) begin
-                keep_trial      <= 1'b1;
                 fill_mark       <= 1'b1;
                 fill_mark_block <= fill_block;
               end
@@ -368,7 +377,6 @@ module hd_rate_ctrl
               commit <= 1'b1;
               state  <= ST_COMMIT;
             end else if (fits) begin
-              keep_trial      <= 1'b1;
               fill_mark       <= 1'b1;
               fill_mark_block <= fill_block;
               fill_from       <= fill_ordinal;
@@ -445,7 +453,6 @@ module hd_rate_ctrl
         ST_CUT_TRY: begin
           if (running && sweep_done) begin
             if (fits) begin
-              keep_trial      <= 1'b1;
               fill_mark       <= 1'b1;
               fill_mark_block <= cut_block;
               sweep           <= SWEEP_FILL_WHOLE;

@@ -54,6 +54,16 @@ package hd_rate_pkg;
     SWEEP_ALL
   } hd_rate_sweep_e;
 
+  // Runs of the walk. A fill trial changes one packet, so its walk marks the
+  // blocks without the coder up to the packet of the block tried, then codes
+  // that packet with the kept and with the trial contribution.
+  typedef enum logic [1:0] {
+    RUN_FULL,
+    RUN_SEARCH,
+    RUN_KEPT,
+    RUN_TRIAL
+  } hd_rate_run_e;
+
   // Block record: placement in the pass cache and the committed contribution
   typedef struct packed {
     logic [PASS_W-1:0]  passes;

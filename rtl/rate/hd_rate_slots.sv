@@ -37,9 +37,10 @@ module hd_rate_slots
     input  hd_rate_slot_t                mark_slot,
     input  logic                         sent_write,
     input  logic           [        4:0] sent_lblock,
-    // block moved by a fill step
+    // block moved by a fill step, and its new point
     input  logic                         fill_mark,
     input  logic           [BLOCK_W-1:0] fill_mark_block,
+    input  hd_rate_slot_t                fill_slot,
     input  logic           [        3:0] layer
 );
 
@@ -155,8 +156,9 @@ module hd_rate_slots
   // Writes
   // ---------------------------------------------------------------------------
 
-  // A marked block leaves its contribution in the trial slot. A committed
-  // block moves its sent end and Lblock on.
+  // A marked block leaves its contribution in the trial slot, and a kept
+  // fill trial moves its one block's upper slot. A committed block moves its
+  // sent end and Lblock on.
   always_comb begin
     slot_wr_en   = '0;
     slot_wr_addr = mark_block;
@@ -174,6 +176,10 @@ module hd_rate_slots
     end else if (mark_write) begin
       slot_wr_en[role_trial]   = 1'b1;
       slot_wr_data[role_trial] = mark_slot;
+    end else if (fill_mark) begin
+      slot_wr_addr          = fill_mark_block;
+      slot_wr_en[role_hi]   = 1'b1;
+      slot_wr_data[role_hi] = fill_slot;
     end
 
     if (info_valid) begin

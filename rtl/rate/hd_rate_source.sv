@@ -23,6 +23,9 @@ module hd_rate_source
     input  logic                                        sop,
     input  logic                                        eph,
     input  logic                                        walk_start,
+    input  logic                                        resume,
+    output logic                   [   BLOCK_W:0]       packet_base,
+    input  hd_rate_run_e                                run,
     output logic                                        busy,
     output logic                                        nonempty,
     // block chosen by a fill sweep
@@ -42,6 +45,7 @@ module hd_rate_source
     output logic                   [   LEN_W-1:0]       record_bytes,
     // body bytes and tile-part bin of each packet, at its start
     output logic                                        packet_valid,
+    output logic                                        packet_kept,
     output logic                   [  PART_W-1:0]       packet_bin,
     output logic                   [        31:0]       packet_body,
     // block records from the loader
@@ -90,6 +94,7 @@ module hd_rate_source
   hd_rate_slot_t                hi_slot;
   hd_rate_slot_t                trial_slot;
   hd_rate_slot_t                mark_result;
+  hd_rate_slot_t                fill_result;
   logic           [        4:0] filled;
   logic           [        4:0] sent_lblock;
   logic           [ PASS_W-1:0] lo_passes;
@@ -128,6 +133,7 @@ module hd_rate_source
       .sent_lblock     (sent_lblock),
       .fill_mark       (fill_mark),
       .fill_mark_block (fill_mark_block),
+      .fill_slot       (fill_result),
       .layer           (layer)
   );
 
@@ -222,6 +228,11 @@ module hd_rate_source
 
   logic                        cur_valid;
   phase_e                      phase;
+  hd_rate_run_e                cur_run;
+  logic                        quiet;
+  logic                        coder_ready;
+  logic                        cur_found;
+  logic                        cur_fill;
   logic          [        4:0] cur_layer;
   logic          [ PART_W-1:0] cur_bin;
   logic          [       15:0] cur_packet;
@@ -240,10 +251,14 @@ module hd_rate_source
   // never meet those of a rejected walk.
   logic                        trial_pending;
 
-  assign accept_op  = walk.valid && walk.ready;
-  assign busy       = cur_valid || trial_pending;
-  assign nonempty   = packet_nonempty;
-  assign walk.ready = !prepare_busy && !trial_pending && !walk_start && (!cur_valid || cur_done);
+  assign accept_op   = walk.valid && walk.ready;
+
+  // A search marks blocks without the coder.
+  assign quiet       = cur_run == RUN_SEARCH;
+  assign coder_ready = contrib.ready || quiet;
+  assign busy        = cur_valid || trial_pending;
+  assign nonempty    = packet_nonempty;
+  assign walk.ready  = !prepare_busy && !trial_pending && !walk_start && (!cur_valid || cur_done);
 
 
   // ---------------------------------------------------------------------------
@@ -344,12 +359,12 @@ module hd_rate_source
         COP_MARK: begin
           contrib.first = (rec.sent_passes == '0) && (mark_result.passes != rec.sent_passes);
           contrib.valid = mark_now;
-          cur_done      = mark_now && contrib.ready;
+          cur_done      = mark_now && coder_ready;
         end
 
         COP_LAYOUT: begin
           contrib.valid = 1'b1;
-          cur_done      = contrib.ready;
+          cur_done      = coder_ready;
         end
 
         COP_CODE: begin
@@ -376,9 +391,12 @@ module hd_rate_source
 
         default: begin
           contrib.valid = 1'b1;
-          cur_done      = contrib.ready;
+          cur_done      = coder_ready;
         end
       endcase
+      if (quiet) begin
+        contrib.valid = 1'b0;
+      end
     end
   end
 
@@ -422,7 +440,8 @@ module hd_rate_source
 
   // Without a window to scan, a block is marked in the clock its slots arrive.
   assign mark_now = (phase == PH_MARK) || (phase == PH_START && !scan_needed && !pass_needed);
-  assign mark_result = (phase == PH_START) ? hi_slot : result;
+  // The block tried takes its new point in the trial run of its packet.
+  assign mark_result = cur_fill ? fill_result : (phase == PH_START) ? hi_slot : result;
 
   assign reader_start = cur_valid && phase == PH_START &&
                         ((cur_op == COP_MARK && (scan_needed || pass_needed)) ||
@@ -473,6 +492,10 @@ module hd_rate_source
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       cur_valid       <= 1'b0;
+      cur_run         <= RUN_FULL;
+      cur_found       <= 1'b0;
+      cur_fill        <= 1'b0;
+      fill_result     <= '0;
       trial_pending   <= 1'b0;
       phase           <= PH_START;
       cur_op          <= COP_CLEAR;
@@ -486,6 +509,7 @@ module hd_rate_source
       cur_x           <= '0;
       cur_y           <= '0;
       ordinal         <= '0;
+      packet_base     <= '0;
       packet_nonempty <= 1'b0;
       body_sum        <= '0;
       running         <= '0;
@@ -506,8 +530,11 @@ module hd_rate_source
         trial_pending <= 1'b0;
       end
       if (walk_start) begin
-        trial_pending   <= !commit;
-        ordinal         <= '0;
+        trial_pending <= !commit;
+        ordinal       <= resume ? packet_base : '0;
+        if (!resume) begin
+          packet_base <= '0;
+        end
         fill_found      <= 1'b0;
         packet_nonempty <= 1'b0;
         body_sum        <= '0;
@@ -517,6 +544,9 @@ module hd_rate_source
         cur_valid <= 1'b0;
         if (cur_op == COP_MARK) begin
           ordinal <= ordinal + 1'b1;
+          if (cur_found) begin
+            fill_result <= mark_result;
+          end
           if (mark_result.passes != rec.sent_passes) begin
             packet_nonempty <= 1'b1;
           end
@@ -525,12 +555,19 @@ module hd_rate_source
         if (cur_op == COP_CLOSE) begin
           packet_nonempty <= 1'b0;
           body_sum        <= '0;
+          // ordinal of the next packet's first block, for a later search
+          if (quiet && !fill_found) begin
+            packet_base <= ordinal;
+          end
         end
       end
 
       if (accept_op) begin
         cur_valid  <= 1'b1;
         phase      <= PH_START;
+        cur_run    <= run;
+        cur_found  <= 1'b0;
+        cur_fill   <= run == RUN_TRIAL && walk.block == fill_block;
         cur_op     <= walk.op;
         cur_layer  <= walk_layer;
         cur_bin    <= walk_bin;
@@ -570,6 +607,7 @@ module hd_rate_source
               if (step_finished) begin
                 phase <= PH_MARK;
                 if (sweep == SWEEP_FILL_HULL && step_accepted) begin
+                  cur_found    <= 1'b1;
                   fill_found   <= 1'b1;
                   fill_ordinal <= ordinal;
                   fill_block   <= cur_block;
@@ -583,6 +621,7 @@ module hd_rate_source
           PH_SPLIT: begin
             if (group_valid) begin
               phase         <= PH_MARK;
+              cur_found     <= 1'b1;
               fill_found    <= 1'b1;
               fill_ordinal  <= ordinal;
               fill_block    <= cur_block;
@@ -665,7 +704,8 @@ module hd_rate_source
   // Packet totals
   // ---------------------------------------------------------------------------
 
-  assign packet_valid = cur_done && cur_op == COP_OPEN;
+  assign packet_valid = cur_done && cur_op == COP_OPEN && !quiet;
+  assign packet_kept = cur_run == RUN_KEPT;
 
   // A block moved by a fill step in this layer gives its final point to
   // hd_t2 as the commit sweep marks it.

@@ -13,10 +13,14 @@ module hd_rate_tally
     input  logic                       tile_start,
     input  logic                       sweep_go,
     input  logic                       commit,
+    // A one-packet sweep starts from the kept totals, less its kept packet.
+    input  logic                       one_packet,
+    input  logic                       keep,
     input  logic                       walk_busy,
     input  logic                       source_busy,
     // packet opened by the source, with its body bytes
     input  logic                       packet_valid,
+    input  logic                       packet_kept,
     input  logic [   PART_W-1:0]       packet_bin,
     input  logic [         31:0]       packet_body,
     output logic                       packet_room,
@@ -41,10 +45,15 @@ module hd_rate_tally
   logic [         15:0] reported;
   logic [PARTS_MAX-1:0] used_bins;
   logic                 pending_valid;
-  logic [  PART_W+31:0] pending;
+  logic [  PART_W+32:0] pending;
+  logic                 pending_kept;
   logic [   PART_W-1:0] pending_bin;
   logic [         31:0] packet_bytes;
   logic [         31:0] packet_plain;
+  logic [         31:0] kept_bytes;
+  logic [         31:0] kept_plain;
+  logic [         31:0] next_bytes;
+  logic [         31:0] next_plain;
 
   // ---------------------------------------------------------------------------
   // Body bytes waiting for their header
@@ -54,7 +63,7 @@ module hd_rate_tally
   // bytes when the coder reports it.
   /* verilator lint_off PINCONNECTEMPTY */
   hd_fifo #(
-      .WIDTH(PART_W + 32),
+      .WIDTH(PART_W + 33),
       .DEPTH(16)
   ) u_pending (
       .clk      (clk),
@@ -62,7 +71,7 @@ module hd_rate_tally
       .flush    (flush),
       .in_valid (packet_valid),
       .in_ready (packet_room),
-      .in_data  ({packet_bin, packet_body}),
+      .in_data  ({packet_kept, packet_bin, packet_body}),
       .out_valid(pending_valid),
       .out_ready(header_done),
       .out_data (pending),
@@ -70,9 +79,12 @@ module hd_rate_tally
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign pending_kept = pending[PART_W+32];
   assign pending_bin  = pending[PART_W+31:32];
   assign packet_bytes = header_bytes + pending[31:0];
   assign packet_plain = header_plain + pending[31:0];
+  assign next_bytes   = pending_kept ? bytes - packet_bytes : bytes + packet_bytes;
+  assign next_plain   = pending_kept ? plain - packet_plain : plain + packet_plain;
 
   // ---------------------------------------------------------------------------
   // Totals
@@ -99,20 +111,30 @@ module hd_rate_tally
       used_bins      <= '0;
       committed_bins <= '0;
       bin_bytes      <= '0;
+      kept_bytes     <= '0;
+      kept_plain     <= '0;
     end else begin
       if (tile_start) begin
         committed_bins <= '0;
         bin_bytes      <= '0;
       end
 
+      // totals of the last sweep that was kept, or of the base sweep
+      if (keep) begin
+        kept_bytes <= bytes;
+        kept_plain <= plain;
+      end
+
       if (sweep_go) begin
-        running   <= 1'b1;
-        walked    <= 1'b0;
-        bytes     <= '0;
-        plain     <= '0;
-        packets   <= '0;
-        reported  <= '0;
-        used_bins <= '0;
+        running  <= 1'b1;
+        walked   <= 1'b0;
+        bytes    <= one_packet ? kept_bytes : '0;
+        plain    <= one_packet ? kept_plain : '0;
+        packets  <= '0;
+        reported <= '0;
+        if (!one_packet) begin
+          used_bins <= '0;
+        end
       end else if (running) begin
         if (walk_busy) begin
           walked <= 1'b1;
@@ -123,8 +145,8 @@ module hd_rate_tally
         end
         if (header_done && pending_valid) begin
           reported <= reported + 1'b1;
-          bytes    <= bytes + packet_bytes;
-          plain    <= plain + packet_plain;
+          bytes    <= next_bytes;
+          plain    <= next_plain;
           if (commit) begin
             bin_bytes[pending_bin] <= bin_bytes[pending_bin] + packet_bytes;
           end

@@ -6,6 +6,7 @@
 module hd_rate_walk
   import hd_pkg::*;
   import hd_t2_pkg::*;
+  import hd_rate_pkg::*;
 (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -15,9 +16,16 @@ module hd_rate_walk
     input  logic                           tile_start,
     input  logic                           layer_start,
     input  logic              [       3:0] layer,
+    input  logic                           one_packet,
+    input  logic                           resume,
     output logic                           busy,
+    output logic                           parked,
     // the marked packet has a new contribution
     input  logic                           nonempty,
+    // a fill trial's block has been marked
+    input  logic                           found,
+    input  logic                           coder_idle,
+    output hd_rate_run_e                   run,
            hd_t2_walk_if.iter              walk,
     // packet in hand
     output logic              [       4:0] packet_layer,
@@ -36,11 +44,18 @@ module hd_rate_walk
     ST_OPEN,
     ST_OPENED,
     ST_CODE_WALK,
-    ST_CLOSE
+    ST_CLOSE,
+    ST_DRAIN,
+    ST_TRIAL
   } state_e;
 
   state_e                     state;
   logic                       geom_started;
+  hd_rate_run_e               run_q;
+  logic                       next_packet;
+  logic                       redo;
+  logic                       drained;
+  logic                       resuming;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and precinct walk
@@ -89,12 +104,11 @@ module hd_rate_walk
       .job(job),
       .res(res),
       .start_pre(state == ST_GEOM && geom_started && geom_ready),
-      .start_pkt(layer_start),
+      .start_pkt(layer_start && !resuming),
       .one_layer(1'b1),
       .walk_layer(layer),
       .advance  ((state == ST_LAYOUT_WALK && precinct_done) ||
-                 (iter_ready && ((state == ST_PACKET && 4'(it_layer) != layer) ||
-                                 (state == ST_CLOSE && walk.ready)))),
+                 (iter_ready && ((state == ST_PACKET && 4'(it_layer) != layer) || next_packet))),
       .ready(iter_ready),
       .done(iter_done),
       .it_comp(it_comp),
@@ -124,9 +138,20 @@ module hd_rate_walk
       .done(precinct_done)
   );
 
-  assign precinct_start = (state == ST_LAYOUT && iter_ready) ||
+  // The packet found by a search is walked again, with the kept
+  // contribution and then with the trial one, before the walk ends.
+  assign redo = state == ST_CLOSE && walk.ready && run_q == RUN_SEARCH && found;
+  assign next_packet = state == ST_CLOSE && walk.ready &&
+                       (run_q == RUN_FULL || (run_q == RUN_SEARCH && !found));
+
+  // A one-packet sweep whose block lies at or after the packet of the last
+  // one takes up the search at that packet, which the iterator still holds.
+  assign resuming = state == ST_IDLE && layer_start && one_packet && resume && parked;
+
+  assign precinct_start = resuming || (state == ST_LAYOUT && iter_ready) ||
                           (state == ST_PACKET && iter_ready && 4'(it_layer) == layer) ||
-                          (state == ST_OPENED && nonempty);
+                          (state == ST_OPENED && nonempty && run_q != RUN_SEARCH) || redo ||
+                          (state == ST_TRIAL && walk.ready);
 
   // ---------------------------------------------------------------------------
   // Operations
@@ -135,9 +160,11 @@ module hd_rate_walk
   logic walking;
 
   assign walking = state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK};
-  assign walk.valid = walking ? inner.valid : (state inside {ST_CLEAR, ST_OPEN, ST_CLOSE});
+  assign walk.valid = walking ? inner.valid :
+                      (state inside {ST_CLEAR, ST_OPEN, ST_CLOSE, ST_TRIAL});
   assign walk.op     = walking ? inner.op :
-                       (state == ST_CLEAR) ? COP_CLEAR : (state == ST_OPEN) ? COP_OPEN : COP_CLOSE;
+                       (state == ST_CLEAR) ? COP_CLEAR : (state == ST_OPEN) ? COP_OPEN :
+                       (state == ST_TRIAL) ? COP_TRIAL : COP_CLOSE;
   assign inner.ready = walking && walk.ready;
   assign packet_layer = it_layer;
   assign walk.width = inner.width;
@@ -147,6 +174,7 @@ module hd_rate_walk
   assign walk.x = inner.x;
   assign walk.y = inner.y;
   assign busy = state != ST_IDLE;
+  assign run = run_q;
 
   // Tile-parts are binned as the job's split rule gives, whatever the order
   // of the walk.
@@ -164,14 +192,24 @@ module hd_rate_walk
       state        <= ST_IDLE;
       geom_started <= 1'b0;
       packet       <= '0;
+      run_q        <= RUN_FULL;
+      drained      <= 1'b0;
+      parked       <= 1'b0;
     end else begin
       case (state)
         ST_IDLE: begin
           if (tile_start) begin
             geom_started <= 1'b0;
+            run_q        <= RUN_FULL;
+            parked       <= 1'b0;
             state        <= ST_GEOM;
+          end else if (resuming) begin
+            run_q <= RUN_SEARCH;
+            state <= ST_MARK_WALK;
           end else if (layer_start) begin
             packet <= '0;
+            run_q  <= one_packet ? RUN_SEARCH : RUN_FULL;
+            parked <= 1'b0;
             state  <= ST_PACKET;
           end
         end
@@ -228,7 +266,7 @@ module hd_rate_walk
 
         // the source has marked every block once it takes the packet start
         ST_OPENED: begin
-          state <= nonempty ? ST_CODE_WALK : ST_CLOSE;
+          state <= (nonempty && run_q != RUN_SEARCH) ? ST_CODE_WALK : ST_CLOSE;
         end
 
         ST_CODE_WALK: begin
@@ -238,9 +276,38 @@ module hd_rate_walk
         end
 
         ST_CLOSE: begin
-          if (walk.ready) begin
+          if (redo) begin
+            run_q <= RUN_KEPT;
+            state <= ST_MARK_WALK;
+          end else if (walk.ready && run_q == RUN_KEPT) begin
+            run_q   <= RUN_TRIAL;
+            drained <= 1'b0;
+            state   <= ST_DRAIN;
+          end else if (walk.ready && run_q == RUN_TRIAL) begin
+            parked <= 1'b1;
+            state  <= ST_IDLE;
+          end else if (next_packet) begin
             packet <= packet + 1'b1;
             state  <= ST_PACKET;
+          end
+        end
+
+        // The coder stamps node writes with the trial number current at
+        // the write, so the kept packet must leave the coder before the next
+        // trial starts. The source passes the packet end on first.
+        ST_DRAIN: begin
+          if (walk.ready) begin
+            drained <= 1'b1;
+          end
+          if (drained && coder_idle) begin
+            state <= ST_TRIAL;
+          end
+        end
+
+        // fresh coder trial for the packet with the block tried
+        ST_TRIAL: begin
+          if (walk.ready) begin
+            state <= ST_MARK_WALK;
           end
         end
 
