@@ -539,7 +539,7 @@ are over their cell budgets, which ``make synth`` also reports as failures.
 
 After the packer change, the rate-stage rebuild and the bit-plane coder
 changes, three units were synthesized again one at a time with
-``syn/synth.sh``. The results are listed below. The whole encoder was not
+``syn/synth.sh``, and ``hd_t2`` once more after its read-ahead pipeline. The results are listed below. The whole encoder was not
 timed again from these netlists, so sections 4.2 to 4.4 still describe
 commit 73630bc.
 
@@ -562,10 +562,10 @@ commit 73630bc.
      - 0.32
      - -0.65
    * - ``hd_t2``
-     - 200,277
-     - 36,987
+     - 207,548
+     - 39,109
      - 0.53
-     - -0.78
+     - -0.75
 
 The packer now registers the bits taken in a clock and adds the byte count
 one step later, and the header coder has a register stage after tree level

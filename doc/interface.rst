@@ -502,6 +502,10 @@ code block and one pass table per code block, laid out as the encoder
 specification, section 9, gives it. A descriptor whose layout does not fit in
 ``SLOT_SIZE`` is refused.
 
+A tile takes the next slot when it is given to the front stage and holds
+it until its status entry is written, which is after the last codestream
+write response of the tile has returned.
+
 ``WORK_BASE`` and ``SLOT_SIZE`` can be written only while ``STATE.BUSY`` is
 clear and the descriptor queue is empty. A write at any other time ends with
 ``pslverr`` high and changes nothing. The encoder reads and writes the work
@@ -830,5 +834,14 @@ follows from the registered cause bits one clock later.
      - Independent; read and write channels never wait on each other
    * - Two clients of one port requesting in one clock
      - Round-robin per burst, in ID order from the last winner
+   * - Codestream write responses (port B, ID 16) held
+     - The codestream writer stops issuing after four outstanding bursts,
+       and the packet stage stops once the writer's 32-beat buffer is
+       full. Lane bursts (IDs 0 to 15) are still granted and their W beats
+       still pass, so the coding stage goes on, and the rate stage
+       allocates the next tile. Because the tile in the packet stage keeps
+       its slot (section 7), only the two tiles after it are fetched and
+       coded. The front and coding stages then wait until its responses
+       return.
    * - ``PERF_CTRL`` clear in the clock of a counter increment
      - The counter reads zero afterwards

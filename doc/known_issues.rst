@@ -28,12 +28,6 @@ as known issues instead of failures. Each is given with its reason.
        exactly. Case 17 (ROI with bypass, style 0x05) is confirmed by
        neither decoder: ffmpeg refuses it and OpenJPEG differs in the two
        components with bypass.
-   * - ``corner_tiny_budget``
-     - A first-layer budget of 9 bytes, below the 14 bytes of SOT and SOD,
-       gets no status entry before the CPU-time limit. The specification
-       requires the tile to complete with ``BUDGET_IMPOSSIBLE``. The
-       one-tile case ``err_budget`` (budgets of 1 to 13 bytes) and
-       ``t2_budget_impossible_s17`` pass, so the hang depends on this job.
    * - ``constrained_s1``, ``small_constrained_s1``
      - Both decoders differ from the source of the budgeted 5/3 image
        ``c1_0`` (256 against 0 at its first sample), whose codestream
@@ -43,8 +37,9 @@ as known issues instead of failures. Each is given with its reason.
    * - ``constrained_s2``, ``small_constrained_s2``
      - The first tile (RPCL, 9/7 with ICT, one budgeted layer, three
        components of 16 bits) gets no status entry within its job limit
-       (445,168 cycles on the default build, 379,280 on the small one). Not
-       yet diagnosed.
+       (445,168 cycles on the default build, 379,280 on the small one), also
+       since fill trials code one packet each. Whether the rate stage is
+       still too slow for this tile or stops is not known.
    * - ``constrained_s3``
      - Both decoders differ from the source of the budgeted image ``c3_1``
        (30,314 against 30,310 at its first sample), and layer 0 of tile
@@ -61,10 +56,14 @@ as known issues instead of failures. Each is given with its reason.
        status within 2,000,000 cycles before the rate stage was rebuilt.
        Not run again.
    * - ``output_hold``
-     - The test expects a lane to write while the write responses of the
-       codestream writer are held. The specification does not require that
-       overlap, so the expectation needs settling. Every tile of the test
-       matches the model and both decoders.
+     - No lane writes while a codestream write response is held, although
+       nothing in the port B write path holds the lanes. The tile in the
+       packet stage keeps its slot until its last response, and in this
+       test the two tiles after it are already coded when its output
+       starts. The fourth tile is fetched only when the first tile's slot
+       is freed, and it is coded before the packet stage of the second tile
+       issues its first burst. Every tile matches the model and both
+       decoders.
    * - Mutant M21
      - Believed equivalent (``across`` is read only under a set bit of
        ``down``, which is cleared in the same clock), but the eqy proof did
@@ -90,14 +89,19 @@ as known issues instead of failures. Each is given with its reason.
 The following parts of the requirements and the architecture are not built
 yet.
 
-* The packet stage at one block a clock. ``hd_t2`` takes the rate stage's
-  fill records and its header coder takes one contribution a clock, but the
-  engine still reads each block's pass table from port B in a step of its
-  own (``t2_full_tile_s13`` takes 330,086 clocks).
-* One-packet trial walks in the rate stage. Every fill trial sweeps the
-  whole layer although it changes one packet, and fill sweeps far outnumber
-  the 16 bisection sweeps, so large budgeted tiles will miss the tile
-  period.
+* The packet stage at one block a clock for blocks whose pass entries are
+  read. ``hd_t2`` reads block state and pass tables ahead of the block step
+  with up to eight reads in flight, and a step without pass entries takes one
+  clock, but a marking or header step with entries takes one entry a clock
+  and two clocks more. ``t2_full_tile_s13`` takes 93,314 clocks in the
+  packet stage and 155,476 for the whole tile, dry run included
+  (``make test T=t2_full_tile_s13``), against 240,891 and 329,528 before.
+* A rate-stage search that skips whole packets. A fill trial codes only
+  the packet of the block it tries, but its search still walks every
+  precinct between that block and the one tried before, and a tile with
+  large precincts codes a large packet twice for each trial. Fill trials
+  still far outnumber the 16 bisection sweeps, so large budgeted tiles are
+  expected to miss the tile period.
 * ``make pnr`` on a whole unit, and the gate-level run from unknown values.
 
 3. Targets Not Met or Not Measured
@@ -126,7 +130,7 @@ yet.
   buffer (3,818) remain.
 * The default build is about 2.39 million cells against 1.3 million
   (``make synth`` on the revision before the lane, rate and packet changes
-  of this one). ``hd_rate`` (217,910 cells) and ``hd_t2`` (200,277) are
+  of this one). ``hd_rate`` (217,910 cells) and ``hd_t2`` (207,548) are
   dominated by their header coders and precinct geometry.
 * Every unit meets 64 MHz at the slow corner before placement, but the whole
   encoder was timed from unit timing models on the revision before this
