@@ -155,12 +155,22 @@ yet.
   apparent. The RTL matched the model, and the run could not be repeated
   after a latency change altered the stimulus, so the model was not
   examined.
-* The 9/7 reconstruction margin against the double-precision model has not
-  been measured on encoder output, because no 9/7 component of the runs
-  made was judged by the 0.2 dB check. In model-only runs the decoders
-  differ from the double model by up to 2.67 dB at 12 bits and up to 14.4 dB
-  at 13 to 16 bits; whether the fixed-point words or the decoders cause
-  this is not known.
+* The encoder's specified 9/7 arithmetic cannot hold the 0.2 dB rule at
+  fine steps on deep components. The Q14 rounding of the lifting and
+  scaling constants changes the band gains by 1e-5 to 4e-5 for each filter
+  pass, which gives an error in proportion to the signal. A copy of the
+  specified forward path in NumPy, followed by an exact inverse, gives
+  ffmpeg's PSNR within 0.06 dB on every 9/7 component of the model-only
+  runs (up to 0.013 square LSB between the two sets of samples), so the
+  decoders and the step sizes add nothing measurable. The 8 fraction bits
+  alone change nothing measurable either. The error reaches 3.8 square LSB
+  on a 16-bit component over four levels, and it falls below the
+  quantization error only where steps are about 16 times coarser than one
+  LSB. With steps in between, the double model and the encoder differ by up
+  to 2.6 dB on a judged 13-bit component of single bright pixels, in either
+  direction, because a few coefficients fall on the other side of a
+  quantizer threshold. The constants need more fraction bits, or the rule
+  needs a floor for deep components, and neither is settled.
 * The MQ stuffing rule is proved to 12 clocks from reset on this revision
   (``make formal``), and a hand run reached 15 clocks on the coder before
   its pass-length change. The induction invariants need the interval value

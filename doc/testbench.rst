@@ -213,19 +213,22 @@ Every job that completes with ``OK`` is checked further as follows.
        equals the encoder's once the bytes match) are within the budget,
        unless ``BUDGET_IMPOSSIBLE`` is set
    * - 97% fill
-     - Where the probe's lossless size through the layer exceeds the budget
-       and ``BUDGET_IMPOSSIBLE`` is clear, the layer holds at least 97% of
-       its budget. A shortfall fails the test at its end, after the other
-       checks of the run, and the lowest fill is printed
+     - Where the model's lossless size of the layer exceeds the budget and
+       ``BUDGET_IMPOSSIBLE`` is clear, the layer holds at least 97% of its
+       budget or falls under a case of the specification's fill table, as
+       the verification plan's scoreboard rules give. An excused layer
+       prints an ``EXCUSED`` line with its case. A shortfall outside those
+       cases fails the test at its end, after the other checks of the run
    * - Marker rule
      - No 0xFF in a packet header or code-block body is followed by a byte
        above 0x8F, the SOP segment and the EPH marker excepted
    * - Reversible images
-     - ffmpeg and OpenJPEG both decode the image, and every sample equals
-       the source
+     - ffmpeg and OpenJPEG both decode the image, and every sample of a
+       tile that sends every pass equals the source
    * - Irreversible images
      - Reversible components exact, and each 9/7 component's PSNR from
-       ffmpeg within 0.2 dB of the double-precision model's
+       ffmpeg within 0.2 dB of the double-precision model's, over the tiles
+       that send every pass
 
 When every tile of an image has completed with ``OK``, the tile outputs are
 concatenated in submission order and written under
@@ -267,12 +270,13 @@ output to integers. Below that, the decoders' own arithmetic decides the
 result (on one 14-bit near-lossless case ffmpeg and OpenJPEG differ by
 2.3 dB from each other near 86 dB), and on a few samples one rounding step
 moves the PSNR by more than 0.2 dB. Such components are printed with their
-difference and marked as not judged. An image
-whose layers leave passes out is not judged, because the double model codes
-every pass, and this is printed. ROI images are judged on OpenJPEG, because
+difference and marked as not judged. Tiles whose layers leave passes out
+are left out of the comparison, because the double model codes every pass,
+and an image with no other tile is not judged, which is printed. ROI images are judged on OpenJPEG, because
 ffmpeg 7.1 misdecodes ROI blocks. Every 9/7 component prints a
-``RECON97`` line with both PSNR values and their difference, and the run's
-summary prints the largest difference of a judged component, its margin to
+``RECON97`` line with both PSNR values and their difference, each image a
+line with its worst judged difference and its margin to 0.2 dB, and the
+run's summary prints the largest difference of a judged component, its margin to
 the 0.2 dB limit, and the largest difference of a component not judged.
 
 The protocol checks are listed below. Each one fails the test at once.

@@ -340,6 +340,72 @@ together with the lowest fill of the test. A contribution that ends inside a
 pass must end in a pass that ends no codeword segment and on a byte other
 than 0xFF, and such contributions are counted.
 
+2.2 Top-level scoreboard rules
+------------------------------
+
+Every codestream must match the model byte for byte, whatever its budgets.
+The two rules below decide what else is expected of a budgeted tile. Both
+take their figures from the model, which computes them as the encoder
+specification defines them.
+
+A tile sends every pass when, in its last layer, every code block has sent
+all of its passes and all of its code bytes (``every_pass_sent()`` of the
+model's tile). Only such a tile can decode to its source, so the requirement
+of a bit-exact reversible decode applies to it alone. The decoders are held
+to the following rules for each kind of tile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tile
+     - Decoder check
+   * - Reversible, sends every pass
+     - ffmpeg and OpenJPEG both match the source bit for bit, with the
+       waivers of the top-level testbench's decoder rules
+   * - Reversible, leaves passes out (a truncating budget, or
+       ``BUDGET_IMPOSSIBLE``)
+     - Both decoders must read the whole image without error. Its samples
+       are not compared with the source, with each other or with a PSNR
+       floor, because neither the requirements nor the specification give
+       a figure for them
+   * - Irreversible, sends every pass
+     - Reconstruction within 0.2 dB PSNR of the double-precision model, as
+       judged by ``hd_tb_recon97.py``
+   * - Irreversible, leaves passes out
+     - Not judged, because the double model codes every pass
+
+In an image that mixes both kinds, the other tiles are still compared
+sample by sample, and the 9/7 accuracy is taken over their samples only.
+
+A budgeted layer whose lossless size exceeds its budget must reach 97% of
+it, unless ``BUDGET_IMPOSSIBLE`` is set. Below that, the layer passes only
+in one of the cases of the fill table of the encoder specification, which
+the model recomputes after the fill steps of the layer, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Test on the model's data
+   * - A later budget leaves too little room
+     - The effective budget B'_l is below 97% of the layer's budget
+   * - Header bits of one more contribution
+     - Every block with a pass left is given its smallest step alone, one
+       byte of its next pass (the first byte count that does not end on
+       0xFF), and the exact total then exceeds B'_l for every block
+   * - Terminated passes before the last layer
+     - As above, where the smallest step of at least one block is the whole
+       next pass, because that pass ends a codeword segment in a block with
+       terminate-all or bypass
+
+A layer below 97% is reported as a fault, with its numbers, when any
+block's smallest step still fits within B'_l, or when a block is held back
+only by its last pass in a layer before the last. The second is the case of
+section 6.1, which the fill table does not list. The run's summary counts
+the layers excused by each case and gives the lowest fill among them.
+
 3. Test List
 ============
 

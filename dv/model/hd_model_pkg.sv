@@ -55,6 +55,18 @@ package hd_model_pkg;
     int          packet;
   } span_t;
 
+  // Outcome of a budgeted layer against the 97% fill rule. The first two
+  // reach it or fall under a case of the specification's fill table;
+  // the last two are not such a case.
+  typedef enum int {
+    FILL_REACHED,
+    FILL_LATER_BUDGET,
+    FILL_HEADER_BITS,
+    FILL_TERMINATED,
+    FILL_LAST_PASS,
+    FILL_STEP_FITS
+  } fill_case_e;
+
   // Context numbers of the symbol stream
   localparam int CX_ZC = 0;
   localparam int CX_SC = 9;

@@ -103,6 +103,9 @@ class hd_model_tile;
   bit                budget_impossible;
   longint unsigned   lossless_bytes    [LAYERS_MAX];
   longint unsigned   effective_budget  [LAYERS_MAX];
+  longint unsigned   empty_total       [LAYERS_MAX];
+  fill_case_e        fill_case         [LAYERS_MAX];
+  string             fill_note         [LAYERS_MAX];
   longint unsigned   total_unstuffed;
   int                thresholds        [LAYERS_MAX];
   hd_model_packet    packets           [         $];
@@ -607,6 +610,9 @@ class hd_model_tile;
     for (int l = 0; l < LAYERS_MAX; l++) begin
       lossless_bytes[l]   = 0;
       effective_budget[l] = 0;
+      empty_total[l]      = 0;
+      fill_case[l]        = FILL_REACHED;
+      fill_note[l]        = "";
     end
     if (last_budget >= 0) allocate_budgets(last_budget);
   endfunction
@@ -652,7 +658,8 @@ class hd_model_tile;
 
       // no new contribution at all
       set_threshold_points(l, 65536);
-      if (tile_total(l) > effective) begin
+      empty_total[l] = tile_total(l);
+      if (empty_total[l] > effective) begin
         budget_impossible = 1;
         thresholds[l] = previous;
         continue;
@@ -685,7 +692,98 @@ class hd_model_tile;
 
       // fill step 2: whole passes, then a cut inside the first that does not fit
       foreach (order[i]) fill_bytes(blocks[order[i]], l, effective, l == job.layers - 1);
+      classify_fill(l, effective, l == job.layers - 1);
     end
+  endfunction
+
+  // A layer below 97% of its budget, with a larger lossless size, is put in
+  // a case of the fill table. Unless a later budget leaves too little room,
+  // every block with a pass left gets its smallest step on its own (one
+  // byte of its next pass where that pass may be cut, otherwise the whole
+  // pass), and none may fit. The state of the layer is restored afterwards.
+  function void classify_fill(int l, longint unsigned effective, bit last_layer);
+    longint unsigned budget;
+    longint unsigned total;
+    longint unsigned with_step;
+    int              pass;
+    int              start;
+    int              count;
+    int              saved_end;
+    int              saved_bytes;
+    bit              whole;
+    hd_model_block   blk;
+
+    budget = job.budget[l];
+    total  = tile_total(l);
+    if (budget == 0 || lossless_bytes[l] <= budget || total * 100 >= budget * 97) return;
+    if (effective * 100 < budget * 97) begin
+      fill_case[l] = FILL_LATER_BUDGET;
+      fill_note[l] = $sformatf("effective budget %0d of %0d", effective, budget);
+      return;
+    end
+
+    fill_case[l] = FILL_HEADER_BITS;
+    fill_note[l] = $sformatf("no block's smallest step fits the %0d bytes left", effective - total);
+    foreach (packet_blocks[i]) begin
+      blk = blocks[packet_blocks[i]];
+      pass = blk.layer_end[l];
+      if (pass >= blk.passes || blk.layer_bytes[l] >= 0) continue;
+
+      // smallest step of this block alone
+      saved_end   = blk.layer_end[l];
+      saved_bytes = blk.layer_bytes[l];
+      start       = blk.length_at(pass);
+      whole       = blk.term[pass] && !last_layer;
+      count       = 0;
+      if (!whole)
+        for (int c = 1; c < blk.length[pass] - start && count == 0; c++)
+        if (blk.data[start+c-1] != 8'hFF) count = c;
+      if (count > 0) extend(blk, l, start, pass, count);
+      else begin
+        blk.layer_end[l]   = pass + 1;
+        blk.layer_bytes[l] = -1;
+      end
+      with_step = tile_total(l);
+      blk.layer_end[l]   = saved_end;
+      blk.layer_bytes[l] = saved_bytes;
+
+      if (with_step <= effective) begin
+        fill_case[l] = FILL_STEP_FITS;
+        fill_note[l] = $sformatf(
+            "block %0d takes %s of pass %0d with the total at %0d, within %0d",
+            blk.index,
+            count > 0 ? $sformatf("%0d bytes", count) : "the whole",
+            pass,
+            with_step,
+            effective
+        );
+        break;
+      end
+      if (whole && !blk.style[STYLE_TERMALL] && !blk.style[STYLE_BYPASS]) begin
+        fill_case[l] = FILL_LAST_PASS;
+        fill_note[l] = $sformatf(
+            "block %0d has only its last pass %0d left, %0d bytes whole, before the last layer",
+            blk.index,
+            pass,
+            with_step - total
+        );
+      end else if (whole && fill_case[l] == FILL_HEADER_BITS) begin
+        fill_case[l] = FILL_TERMINATED;
+        fill_note[l] = $sformatf("no block's smallest step fits the %0d bytes left, pass %0d of block %0d ends a segment",
+                                 effective - total, pass, blk.index);
+      end
+    end
+    void'(tile_total(l));
+  endfunction
+
+  // Every block sends every pass and every byte by the last layer
+  function bit every_pass_sent();
+    foreach (blocks[k]) begin
+      if (blocks[k].passes == 0) continue;
+      if (blocks[k].layer_end[job.layers-1] != blocks[k].passes) return 0;
+      if (blocks[k].contribution_end(job.layers - 1) != blocks[k].final_length()) return 0;
+    end
+    return 1;
   endfunction
 
   // Following passes of the block are taken whole while the exact total fits.

@@ -49,9 +49,10 @@ class TileComponent:
 
 
 class Tile:
-    def __init__(self, x0, y0, x1, y1, mct):
+    def __init__(self, x0, y0, x1, y1, mct, complete=1):
         self.x0, self.y0, self.x1, self.y1 = x0, y0, x1, y1
         self.mct = mct
+        self.complete = complete
         self.comps = []
 
 
@@ -70,7 +71,7 @@ def read_params(path):
             elif words[0] == "comp":
                 comps.append(Component(values[1], values[2]))
             elif words[0] == "tile":
-                tiles.append(Tile(*values[:5]))
+                tiles.append(Tile(*values[:6]))
             elif words[0] == "tcomp":
                 irreversible, levels = values[1], values[2]
                 pairs = values[3:]
@@ -326,18 +327,28 @@ def main():
         return 1
     model = model_image(image, comps, tiles, source)
 
+    # Tiles whose layers leave passes out are not compared, because the
+    # double model codes every pass
+    judged_area = np.zeros((image["height"], image["width"]), dtype=bool)
+    for tile in tiles:
+        if tile.complete:
+            judged_area[tile.y0 - image["y0"]:tile.y1 - image["y0"],
+                        tile.x0 - image["x0"]:tile.x1 - image["x0"]] = True
+    samples = int(judged_area.sum())
+
     failed = False
+    worst = -1.0
     for c, comp in enumerate(comps):
         irreversible = any(t.comps[c].irreversible for t in tiles)
         if not irreversible:
-            if not np.array_equal(decoded[c], source[c]):
+            if not np.array_equal(decoded[c][judged_area], source[c][judged_area]):
                 print("RECON97 FAIL %s comp %d: reversible component differs from the source"
                       % (opts.name, c))
                 failed = True
             continue
-        model_mse = mse(source[c], model[c])
+        model_mse = mse(source[c][judged_area], model[c][judged_area])
         model_db = psnr(model_mse, comp.precision)
-        decoded_db = psnr(mse(source[c], decoded[c]), comp.precision)
+        decoded_db = psnr(mse(source[c][judged_area], decoded[c][judged_area]), comp.precision)
         if math.isinf(model_db) and math.isinf(decoded_db):
             margin = 0.0
         elif math.isinf(model_db) or math.isinf(decoded_db):
@@ -346,20 +357,27 @@ def main():
             margin = abs(decoded_db - model_db)
         verdict = "ok"
         judged = 0
-        if source[c].size < JUDGE_SAMPLES:
-            verdict = "not judged, %d samples" % source[c].size
+        if samples < JUDGE_SAMPLES:
+            verdict = "not judged, %d samples" % samples
         elif model_mse < JUDGE_MSE:
             verdict = "not judged, model error %.3f LSB^2" % model_mse
         else:
             judged = 1
+            worst = max(worst, margin)
             if margin > LIMIT_DB:
                 verdict = "FAIL"
                 failed = True
         print("RECON97 %s comp %d %s: %d-bit, %d samples, %s %.3f dB, model %.3f dB, "
-              "difference %.3f dB, %s" % (opts.name, c, opts.decoder, comp.precision, source[c].size,
+              "difference %.3f dB, %s" % (opts.name, c, opts.decoder, comp.precision, samples,
                                           opts.decoder, decoded_db, model_db, margin, verdict))
         results.append("%d %d %.4f %.3f %.3f\n" % (c, judged, min(margin, 999.0),
                                                    min(decoded_db, 999.0), min(model_db, 999.0)))
+
+    if worst >= 0.0:
+        print("RECON97 %s %s: worst judged difference %.3f dB, margin %.3f dB"
+              % (opts.name, opts.decoder, worst, LIMIT_DB - worst))
+    else:
+        print("RECON97 %s %s: no component judged" % (opts.name, opts.decoder))
 
     # one line a 9/7 component for the scoreboard: component, judged,
     # difference, decoder and model PSNR

@@ -15,6 +15,12 @@ class hd_tb_expect;
   // exact bytes through each layer, and whether the last layer sends every pass
   longint              layer_bytes[$];
   bit                  all_passes;
+
+  // the model's lossless size, effective budget and fill case of each layer
+  longint              lossless_bytes[$];
+  longint              effective_budget[$];
+  hd_model_pkg::fill_case_e fill_case[$];
+  string               fill_note[$];
   hd_tb_job_facts      facts;
 
   // tile size for the status watchdog
@@ -162,11 +168,14 @@ class hd_tb_ref;
                          ));
     if (model.result == hd_pkg::RES_OK && model.tile != null) begin
       size_tile(expected, job);
-      expected.all_passes = 1;
-      for (int l = 0; l < job.layers; l++) expected.layer_bytes.push_back(model.tile.bytes_through(l));
-      foreach (model.tile.blocks[k])
-      if (model.tile.blocks[k].contribution_end(job.layers - 1) != model.tile.blocks[k].final_length())
-        expected.all_passes = 0;
+      expected.all_passes = model.tile.every_pass_sent();
+      for (int l = 0; l < job.layers; l++) begin
+        expected.layer_bytes.push_back(model.tile.bytes_through(l));
+        expected.lossless_bytes.push_back(model.tile.lossless_bytes[l]);
+        expected.effective_budget.push_back(model.tile.effective_budget[l]);
+        expected.fill_case.push_back(model.tile.fill_case[l]);
+        expected.fill_note.push_back(model.tile.fill_note[l]);
+      end
     end
     expected.valid  = 1;
     expected.result = int'(model.result);

@@ -49,8 +49,11 @@ class hd_tb_scoreboard;
   int         budget_layers;
   int         filled_layers;
   int         short_layers;
+  int         excused_layers;
   real        lowest_fill         = 2.0;
   string      lowest_fill_case    = "none";
+  real        lowest_excused      = 2.0;
+  string      lowest_excused_case = "none";
   int         checked_spans;
   int         ffmpeg_waived;
   int         opj_waived;
@@ -59,6 +62,13 @@ class hd_tb_scoreboard;
   int         lossy_unjudged;
   hd_tb_cover plan_cover;
   int         model_only;
+  int         truncated_images;
+  int         truncated_tiles;
+  longint     partial_samples;
+
+  // Tiles whose layers leave passes out, so their samples are not compared
+  hd_model_pkg::box_t skipped[$];
+  longint     compared_samples;
   int         judged_components;
   real        worst_judged        = -1.0;
   string      worst_judged_case   = "none";
@@ -298,46 +308,86 @@ class hd_tb_scoreboard;
   // Layer budgets and the marker rule of packet data
   // ---------------------------------------------------------------------------
 
+  // The lossless size, the effective budget and the case of the fill table
+  // come from the model, which computes them as the specification defines
+  // them. A layer below 97% passes only in a case of that table.
   function void check_layers(string tag, hd_tb_entry entry);
-    hd_tb_job job = entry.job;
-    bit       impossible = entry.status.flags[0];
-    bit       unmeasured = 0;
-    for (int l = 0; l < int'(job.layers) && l < entry.expected.layer_bytes.size(); l++) begin
-      longint through = entry.expected.layer_bytes[l];
+    hd_tb_job    job = entry.job;
+    hd_tb_expect expected = entry.expected;
+    bit          impossible = entry.status.flags[0];
+    for (int l = 0; l < int'(job.layers) && l < expected.layer_bytes.size(); l++) begin
+      longint through = expected.layer_bytes[l];
       longint budget = job.budget[l];
+      longint lossless = expected.lossless_bytes[l];
       real    fill;
+      string  where;
       if (budget == 0) continue;
       budget_layers++;
       if (through > budget && !impossible)
         hd_tb_report::error($sformatf(
                             "%s: layer %0d holds %0d bytes, budget %0d", tag, l, through, budget));
-      if (impossible) continue;
-      if (job.full_bytes[l] == 0) begin
-        unmeasured = 1;
-        continue;
-      end
-      if (job.full_bytes[l] <= budget) continue;
+      if (impossible || lossless <= budget) continue;
       fill = real'(through) / real'(budget);
       filled_layers++;
+      where = $sformatf("%s layer %0d, %0d of %0d bytes", tag, l, through, budget);
       if (fill < lowest_fill) begin
         lowest_fill      = fill;
-        lowest_fill_case = $sformatf("%s layer %0d, %0d of %0d bytes", tag, l, through, budget);
+        lowest_fill_case = where;
       end
-      if (through * 100 < budget * 97) begin
-        short_layers++;
-        hd_tb_report::late_error($sformatf(
-                                 "%s: layer %0d reaches %0d of its budget of %0d bytes (%0.1f%%), lossless %0d",
-                                 tag,
-                                 l,
-                                 through,
-                                 budget,
-                                 100.0 * fill,
-                                 job.full_bytes[l]
-                                 ));
-      end
+      if (through * 100 >= budget * 97) continue;
+
+      case (expected.fill_case[l])
+        hd_model_pkg::FILL_LATER_BUDGET, hd_model_pkg::FILL_HEADER_BITS,
+            hd_model_pkg::FILL_TERMINATED: begin
+          excused_layers++;
+          hd_tb_report::info($sformatf(
+                             "EXCUSED %s: layer %0d reaches %0d of %0d bytes (%0.1f%%), lossless %0d, %s (%s)",
+                             tag,
+                             l,
+                             through,
+                             budget,
+                             100.0 * fill,
+                             lossless,
+                             fill_case_name(
+                                 expected.fill_case[l]
+                             ),
+                             expected.fill_note[l]
+                             ));
+          if (fill < lowest_excused) begin
+            lowest_excused      = fill;
+            lowest_excused_case = where;
+          end
+        end
+        default: begin
+          short_layers++;
+          hd_tb_report::late_error($sformatf(
+                                   "%s: layer %0d reaches %0d of its budget of %0d bytes (%0.1f%%), lossless %0d, effective budget %0d, not a case of the fill table: %s (%s)",
+                                   tag,
+                                   l,
+                                   through,
+                                   budget,
+                                   100.0 * fill,
+                                   lossless,
+                                   expected.effective_budget[l],
+                                   fill_case_name(
+                                       expected.fill_case[l]
+                                   ),
+                                   expected.fill_note[l]
+                                   ));
+        end
+      endcase
     end
-    if (unmeasured)
-      hd_tb_report::info({tag, ": 97% fill not checked, the lossless size was not measured"});
+  endfunction
+
+  static function string fill_case_name(hd_model_pkg::fill_case_e fill_case);
+    case (fill_case)
+      hd_model_pkg::FILL_LATER_BUDGET: return "a later budget leaves too little room";
+      hd_model_pkg::FILL_HEADER_BITS:  return "one more contribution costs more than the room left";
+      hd_model_pkg::FILL_TERMINATED:   return "only whole terminated passes can be taken";
+      hd_model_pkg::FILL_LAST_PASS:    return "a block's last pass cannot be cut before the last layer";
+      hd_model_pkg::FILL_STEP_FITS:    return "a block's smallest step still fits";
+      default:                         return "the model counts the layer as filled";
+    endcase
   endfunction
 
   // No 0xFF in a packet header or body may be followed by a byte above
@@ -411,6 +461,11 @@ class hd_tb_scoreboard;
       hd_tb_report::error({"cannot write ", j2k_path});
       return;
     end
+    skipped.delete();
+    foreach (entries[i])
+    if (!entries[i].expected.all_passes)
+      skipped.push_back('{entries[i].job.tx0(), entries[i].job.ty0(), entries[i].job.tx1(),
+                          entries[i].job.ty1()});
     foreach (stream[i]) hd_tb_file_put(file, stream[i]);
     hd_tb_file_close(file);
 
@@ -437,7 +492,21 @@ class hd_tb_scoreboard;
       return;
     end
 
+    // A tile whose layers leave passes out cannot decode to its source, so
+    // only the other tiles are compared. Both decoders must still read it.
+    if (skipped.size() != 0) begin
+      truncated_images++;
+      truncated_tiles += skipped.size();
+      hd_tb_report::info($sformatf(
+                         "%s: %0d of %0d tiles leave passes out, their samples are not compared with the source",
+                         case_name,
+                         skipped.size(),
+                         entries.size()
+                         ));
+    end
+    compared_samples = 0;
     ffmpeg_state = ffmpeg_exact(case_name, image, j2k_path, ffmpeg_why);
+    if (skipped.size() != 0 && ffmpeg_state == 0) partial_samples += compared_samples;
     if (planes > OPJ_PLANES_MAX) begin
       if (ffmpeg_state != 0 && fault != "") begin
         model_only++;
@@ -547,6 +616,13 @@ class hd_tb_scoreboard;
     return 0;
   endfunction
 
+  function bit truncated(int unsigned x, int unsigned y);
+    foreach (skipped[i])
+    if (x >= skipped[i].x0 && x < skipped[i].x1 && y >= skipped[i].y0 && y < skipped[i].y1)
+      return 1;
+    return 0;
+  endfunction
+
   // 0 exact, 1 not decoded, 2 decoded with a difference
   function int ffmpeg_exact(string case_name, hd_tb_image image, string j2k_path,
                             output string why);
@@ -599,6 +675,8 @@ class hd_tb_scoreboard;
           int index = ((y * image.width + x) * channels + c) * container / 8;
           int value = wide ? {raw[index+1], raw[index]} : raw[index];
           int want = image.samples[c][y*image.width+x];
+          if (truncated(x + image.x0, y + image.y0)) continue;
+          compared_samples++;
           if (wide && channels == 2) value = value >> (deepest - image.precision[c]);
           else value = value >> (container - image.precision[c]);
           if (image.is_signed[c]) want = want + (1 << (image.precision[c] - 1));
@@ -653,6 +731,7 @@ class hd_tb_scoreboard;
         int value = wide ? {raw[position], raw[position+1]} : raw[position];
         int want = image.samples[c][i];
         position += wide ? 2 : 1;
+        if (truncated(i % image.width + image.x0, i / image.width + image.y0)) continue;
         value = value & ((1 << image.precision[c]) - 1);
         if (image.is_signed[c] && value >= (1 << (image.precision[c] - 1)))
           value -= 1 << image.precision[c];
@@ -685,7 +764,8 @@ class hd_tb_scoreboard;
     $fwrite(fd, "comp %0d %0d %0d\n", c, image.precision[c], image.is_signed[c]);
     foreach (entries[i]) begin
       hd_tb_job job = entries[i].job;
-      $fwrite(fd, "tile %0d %0d %0d %0d %0d\n", job.tx0(), job.ty0(), job.tx1(), job.ty1(), job.mct);
+      $fwrite(fd, "tile %0d %0d %0d %0d %0d %0d\n", job.tx0(), job.ty0(), job.tx1(), job.ty1(),
+              job.mct, entries[i].expected.all_passes);
       for (int c = 0; c < job.ncomp; c++) begin
         $fwrite(fd, "tcomp %0d %0d %0d", c, job.comp[c].irreversible, job.comp[c].levels);
         for (int b = 0; b <= 3 * job.comp[c].levels; b++)
@@ -707,15 +787,24 @@ class hd_tb_scoreboard;
     string base = {work_dir, "/", case_name};
     string fault = ffmpeg_fault_class(entries);
     string command;
-    foreach (entries[i])
-    if (!entries[i].expected.all_passes) begin
+    int    complete = 0;
+    foreach (entries[i]) complete += entries[i].expected.all_passes;
+    if (complete == 0) begin
       lossy_unjudged++;
       hd_tb_report::info({
+                         "RECON97 ",
                          case_name,
-                         ": 9/7 accuracy not judged, its layers leave passes out, which the double model does not"
+                         ": not judged, every tile leaves passes out, which the double model does not"
                          });
       return;
     end
+    if (complete < entries.size())
+      hd_tb_report::info($sformatf(
+                         "%s: 9/7 accuracy judged on the %0d of %0d tiles that send every pass",
+                         case_name,
+                         complete,
+                         entries.size()
+                         ));
     write_lossy_case(base, image, entries);
     command = $sformatf(
         "python3 %s --params %s.params --source %s.source --stream %s --name %s --decoder ",
@@ -792,12 +881,21 @@ class hd_tb_scoreboard;
 
   function void summary();
     hd_tb_report::info($sformatf(
-                       "budgeted layers %0d, above the lossless size %0d, below 97%% %0d, lowest fill %0.2f%% (%s)",
+                       "budgeted layers %0d, above the lossless size %0d, below 97%% in a case of the fill table %0d (lowest %0.2f%%, %s), below 97%% otherwise %0d, lowest fill %0.2f%% (%s)",
                        budget_layers,
                        filled_layers,
+                       excused_layers,
+                       excused_layers ? 100.0 * lowest_excused : 0.0,
+                       lowest_excused_case,
                        short_layers,
                        filled_layers ? 100.0 * lowest_fill : 0.0,
                        lowest_fill_case
+                       ));
+    hd_tb_report::info($sformatf(
+                       "reversible images with tiles that leave passes out %0d, their tiles %0d, samples compared outside them %0d",
+                       truncated_images,
+                       truncated_tiles,
+                       partial_samples
                        ));
     hd_tb_report::info($sformatf(
                        "packet spans checked for 0xFF %0d, waived: ffmpeg %0d, OpenJPEG %0d, no decoder %0d, beyond both decoders' planes %0d; 9/7 images judged %0d, not judged %0d",
