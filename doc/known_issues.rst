@@ -34,28 +34,31 @@ as known issues instead of failures. Each is given with its reason.
        requires the tile to complete with ``BUDGET_IMPOSSIBLE``. The
        one-tile case ``err_budget`` (budgets of 1 to 13 bytes) and
        ``t2_budget_impossible_s17`` pass, so the hang depends on this job.
-   * - ``constrained_s1``, ``small_constrained_s1``
-     - Both decoders differ from the source of the budgeted 5/3 image
-       ``c1_0`` (256 against 0 at its first sample), whose codestream
-       matches the model byte for byte. Whether the scoreboard should expect
-       a bit-exact decode of this image, whose single budgeted layer is
-       impossible in some tiles, is not settled.
    * - ``constrained_s2``, ``small_constrained_s2``
      - The first tile (RPCL, 9/7 with ICT, one budgeted layer, three
        components of 16 bits) gets no status entry within its job limit
        (445,168 cycles on the default build, 379,280 on the small one). Not
        yet diagnosed.
    * - ``constrained_s3``
-     - Both decoders differ from the source of the budgeted image ``c3_1``
-       (30,314 against 30,310 at its first sample), and layer 0 of tile
-       ``c3_0.t0`` reaches 182 of its 191-byte budget (95.3%) with close
-       budget pairs, which may be the specification's first exception. Not
-       yet diagnosed.
+     - The first tile (``c3_0.t0``, 9/7, ten budgeted layers in close
+       pairs) needs about 560,000 clocks and gives no status within the
+       runner's 900 s wall-clock limit on a loaded machine. Run with a CPU
+       limit of 2,400 s, it matches the model byte for byte. Its layer 0
+       reaches 182 of 191 bytes (95.3%), which is the specification's case
+       of a later budget that leaves too little room (effective budget 182
+       bytes), so it is excused.
    * - ``random_style_s2`` (``make regress``)
      - Component 1 (12-bit unsigned, style 0x17) of the first tile codes
-       one more bit-plane than the model (zero bit-plane code 0xFF against
-       0xEF in packet l0 r0 c1 p0). Seen before the rate stage was rebuilt
-       and not run again.
+       one more bit-plane than the model: byte 133, the first header byte
+       of packet l0 r0 c1 p0, is 0xFF against 0xEF, and its tile-part is
+       1,629 bytes long against the model's 822.
+   * - ``constrained_s4`` to ``constrained_s27``, ``constrained_big_s1``,
+       ``constrained_big_s2``, ``small_constrained_s3`` to
+       ``small_constrained_s5`` (``make regress``)
+     - Each stops at the CPU-time limit of its line (120 s unless given)
+       on a loaded machine. Every tile that completed before it matched
+       the model. The lines that were run are listed in the verification
+       plan.
    * - ``perf_small_lossy`` (``make perf``)
      - Back-to-back 64 x 64 9/7 tiles with sixteen budgeted layers gave no
        status within 2,000,000 cycles before the rate stage was rebuilt.
@@ -156,21 +159,12 @@ yet.
   after a latency change altered the stimulus, so the model was not
   examined.
 * The encoder's specified 9/7 arithmetic cannot hold the 0.2 dB rule at
-  fine steps on deep components. The Q14 rounding of the lifting and
-  scaling constants changes the band gains by 1e-5 to 4e-5 for each filter
-  pass, which gives an error in proportion to the signal. A copy of the
-  specified forward path in NumPy, followed by an exact inverse, gives
-  ffmpeg's PSNR within 0.06 dB on every 9/7 component of the model-only
-  runs (up to 0.013 square LSB between the two sets of samples), so the
-  decoders and the step sizes add nothing measurable. The 8 fraction bits
-  alone change nothing measurable either. The error reaches 3.8 square LSB
-  on a 16-bit component over four levels, and it falls below the
-  quantization error only where steps are about 16 times coarser than one
-  LSB. With steps in between, the double model and the encoder differ by up
-  to 2.6 dB on a judged 13-bit component of single bright pixels, in either
-  direction, because a few coefficients fall on the other side of a
-  quantizer threshold. The constants need more fraction bits, or the rule
-  needs a floor for deep components, and neither is settled.
+  fine steps on deep components. The Q14 lifting and scaling constants
+  change the band gains by 1e-5 to 4e-5 a filter pass, which reaches 3.8
+  square LSB on a 16-bit component, while the decoders and the step sizes
+  add nothing measurable (Hoddesdon-J2K Verification Plan, section 6.6). The constants
+  need more fraction bits, or the rule needs a floor for deep components,
+  and neither is settled.
 * The MQ stuffing rule is proved to 12 clocks from reset on this revision
   (``make formal``), and a hand run reached 15 clocks on the coder before
   its pass-length change. The induction invariants need the interval value

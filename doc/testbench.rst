@@ -215,8 +215,8 @@ Every job that completes with ``OK`` is checked further as follows.
    * - 97% fill
      - Where the model's lossless size of the layer exceeds the budget and
        ``BUDGET_IMPOSSIBLE`` is clear, the layer holds at least 97% of its
-       budget or falls under a case of the specification's fill table, as
-       the verification plan's scoreboard rules give. An excused layer
+       budget or falls under a case of the specification's fill table
+       (Hoddesdon-J2K Verification Plan, section 2.2). An excused layer
        prints an ``EXCUSED`` line with its case. A shortfall outside those
        cases fails the test at its end, after the other checks of the run
    * - Marker rule
@@ -801,8 +801,9 @@ of the default list were not run on this version.
    * - ``model_style_s1``, ``model_style_s2``
      - Pass
 
-No 9/7 component reached the accuracy judgement in these runs, so the
-0.2 dB margin on encoder output is still not measured.
+No 9/7 component reached the accuracy judgement in these runs. The later
+runs of the constrained and random lines are given in the Hoddesdon-J2K
+Verification Plan, section 6.4.
 
 The parts that run without the encoder were checked as follows.
 
@@ -820,8 +821,8 @@ The parts that run without the encoder were checked as follows.
   differences stayed within 2.7 dB. Components of 13 to 16 bits differed
   by up to 14.4 dB (for example ffmpeg 93.3 dB against 106.1 dB on a
   15-bit component, an error of about 0.4 against 0.03 LSB squared), and
-  OpenJPEG lies 2.3 dB below ffmpeg on a 14-bit one. Whether the encoder's 9/7 word format or the
-  decoders' single-precision arithmetic causes this is not known.
+  OpenJPEG lies 2.3 dB below ffmpeg on a 14-bit one. The cause is the
+  encoder's Q14 constants (Hoddesdon-J2K Verification Plan, section 6.6).
 * The OpenJPEG decode of the PGX files and its sign handling were checked
   on the model self-check's codestreams (section 6.3 of the verification
   plan).

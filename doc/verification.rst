@@ -362,7 +362,7 @@ to the following rules for each kind of tile.
      - Decoder check
    * - Reversible, sends every pass
      - ffmpeg and OpenJPEG both match the source bit for bit, with the
-       waivers of the top-level testbench's decoder rules
+       waivers of the Hoddesdon-J2K Top-Level Testbench, section 3.3
    * - Reversible, leaves passes out (a truncating budget, or
        ``BUDGET_IMPOSSIBLE``)
      - Both decoders must read the whole image without error. Its samples
@@ -849,6 +849,53 @@ messages. The assembled-lane testbench was run with both models as well
 identical logs, among them ``lane_tb_raw_ff_s62``,
 ``lane_tb_ff_raw_open_s65`` and ``lane_tb_ff_raw_pterm_s67``, which the lane
 testbench document still lists as failing.
+
+6.6 9/7 accuracy
+----------------
+
+The differences between the decoders and the double-precision model seen in
+the model-only runs were traced with a NumPy copy of the encoder
+specification's forward path: the Q14 ICT, the 9/7 lifting with Q14
+constants and rounded products on words with 8 fraction bits, and the
+quantizer's reciprocal and shift. Its indices, reconstructed at the
+midpoint with an exact double-precision inverse, were compared with the
+decoders on the 70 irreversible components of the model-only runs of
+seeds 1 and 2 (``+lossy``). The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Comparison
+     - Result
+   * - ffmpeg against the copy of the encoder path
+     - Within 0.06 dB on every component, and at most 0.013 square LSB
+       between the two sets of samples
+   * - OpenJPEG against ffmpeg
+     - Up to 2.4 dB apart on components above 79 dB, within 0.05 dB on
+       the others
+   * - Double model against the copy of the encoder path
+     - The 14.4 dB of a 15-bit component and the 8.5 dB of a 14-bit one
+       are reproduced
+   * - Q14 lifting constants alone, exact elsewhere
+     - 90.3 dB against 105.5 dB on the 15-bit component
+   * - Q14 scaling constants alone
+     - 81.7 dB on the same component
+   * - 8 fraction bits alone, exact constants
+     - No change larger than 0.3 dB on the three deepest images
+
+The step sizes given to the double model are therefore those the decoders
+use, and ffmpeg adds nothing measurable. The differences come from the
+encoder's specified arithmetic. The rounding of the lifting and scaling
+constants to Q14 changes the gain of every band by 1e-5 to 4e-5 for each
+filter pass, so the error grows with the signal and the level count. It
+reaches 3.8 square LSB on a 16-bit component over four levels. The steps
+of one four-component image (12, 13 and 16 bits) were then made coarser in
+powers of two. Every component came within 0.2 dB of the double model
+only from steps of about 32 LSB. Below that, the 13-bit component of single
+bright pixels differed by 1.0 to 2.6 dB, with the encoder the better,
+because a few coefficients fall on the other side of a quantizer
+threshold.
 
 7. Coverage
 ===========
