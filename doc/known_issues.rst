@@ -52,13 +52,27 @@ as known issues instead of failures. Each is given with its reason.
        one more bit-plane than the model: byte 133, the first header byte
        of packet l0 r0 c1 p0, is 0xFF against 0xEF, and its tile-part is
        1,629 bytes long against the model's 822.
-   * - ``constrained_s4`` to ``constrained_s27``, ``constrained_big_s1``,
-       ``constrained_big_s2``, ``small_constrained_s3`` to
-       ``small_constrained_s5`` (``make regress``)
-     - Each stops at the CPU-time limit of its line (120 s unless given)
-       on a loaded machine. Every tile that completed before it matched
-       the model. The lines that were run are listed in the verification
-       plan.
+   * - ``constrained_s10`` (``make regress``)
+     - In tile ``c10_0.t0`` (1 x 6 samples, three 1-bit components, LRCP,
+       budgets of 33, 38 and 72 bytes) the first two layers are impossible
+       in both, and the third holds other contributions than the model's.
+       Byte 202, the first byte of packet l2 r1 c2 p0, is 0x00 against
+       0x92. The encoder specification does not say which threshold an
+       impossible layer leaves for the next layer's bisection.
+   * - ``constrained_s17`` (``make regress``)
+     - Tile ``c17_0.t0`` is one sample wide at an odd x, with two 15-bit
+       9/7 components. Byte 132, the first header byte of packet l0 r1 c0
+       p0, is 0xF0 against 0xEB, and the tile is 510 bytes against 478.
+   * - ``constrained_s26`` (``make regress``)
+     - Component 2 of tile ``c26_0.t0`` (RCT, 7-bit signed, reset and
+       terminate-all) codes far more bit-planes than the model. Byte 3005,
+       the first byte of packet l0 r0 c2 p0, is 0xE0 against 0xE7, and its
+       tile-part is 11,320 bytes against 1,807.
+   * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``,
+       ``s16``, ``s18`` to ``s24``, ``small_constrained_s3`` to ``s5``
+       (``make regress``)
+     - Each stops at the 120 s CPU limit of its line on a loaded machine.
+       Every tile that completed before it matched the model.
    * - ``perf_small_lossy`` (``make perf``)
      - Back-to-back 64 x 64 9/7 tiles with sixteen budgeted layers gave no
        status within 2,000,000 cycles before the rate stage was rebuilt.

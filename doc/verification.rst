@@ -404,7 +404,7 @@ A layer below 97% is reported as a fault, with its numbers, when any
 block's smallest step still fits within B'_l, or when a block is held back
 only by its last pass in a layer before the last. The second is the case of
 section 6.1, which the fill table does not list. The run's summary counts
-the layers excused by each case and gives the lowest fill among them.
+the excused layers and gives the lowest fill among them.
 
 3. Test List
 ============
@@ -779,13 +779,58 @@ decoders agree with each other and differ from the model.
 6.4 Top-level runs
 ------------------
 
-The top-level tests added with the constrained-random environment have not
-been run against the RTL. Their testbench elaborates in Verilator against
-the RTL of the last commit, and its C++ build did not finish (Hoddesdon-J2K
-Top-Level Testbench, section 6.2). The 9/7
-accuracy rule of 0.2 dB has therefore not been judged on any encoder
-output, and the figures of ``make perf`` for the 9/7 cases and for 32x32
-blocks are not measured.
+The default and small builds of the top-level testbench were compiled with
+the scoreboard rules of section 2.2 and run on a loaded machine, two tests
+at a time. The CI lines went through the project's runner, and the regress
+lines ran from the built binary with the arguments of their lines. The
+results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Result
+   * - ``constrained_s1``, ``small_constrained_s1``
+     - Pass. Two tiles of image ``c1_0`` end with ``BUDGET_IMPOSSIBLE``,
+       and on the small build a third is cut at its budget (55 of 55
+       bytes). Both decoders read them and agree on every sample, and the
+       other tiles match the source.
+   * - ``constrained_s3``
+     - Fails on the runner's 900 s wall-clock limit before its first
+       status. Run by hand with a CPU limit of 2,400 s, the tiles of both
+       images matched the model, and layer 0 of ``c3_0.t0`` (182 of 191
+       bytes) was excused as the later-budget case. The decode of that run
+       was lost to a full disk.
+   * - ``random_style_s1``, ``random_style_s3``, ``model_style_s1``,
+       ``model_style_s2``
+     - Pass
+   * - ``random_style_s2``
+     - Fails as before, component 1 codes one more bit-plane
+   * - ``constrained_s14``, ``constrained_s25``
+     - Pass
+   * - ``constrained_s10``, ``constrained_s17``, ``constrained_s26``
+     - Fail, a codestream differs from the model (Known Issues, section 1)
+   * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``, ``s16``,
+       ``s18`` to ``s24``
+     - Fail on the 120 s CPU limit of their lines. The 56 status entries
+       that came before it matched the model.
+   * - ``small_constrained_s3`` to ``s5``
+     - Fail on the same limit. The 11 status entries that came before it
+       matched the model.
+
+Ten budgeted layers stayed below 97% of their budget, nine as the
+later-budget case and one as the case of terminated passes. None fell
+outside the fill table. Two 9/7 components were judged, both in image
+``c25_1`` of ``constrained_s25`` (12 bits, 551 samples), with differences of
+0.016 and 0.014 dB, so the worst margin seen is 0.184 dB. The other 9/7
+images that reached the check had fewer than 256 samples or left passes out
+in every tile. Tiles that leave passes out were met in three images, and
+both decoders agreed on every one of their samples. Section 6.6 gives the
+cause of the differences seen at high precision. The lines
+``constrained_s27``, ``constrained_big_s1`` and ``s2``, ``constrained_s2``,
+``small_constrained_s2`` and ``corner_tiny_budget`` were not run on this
+revision.
 
 6.5 Unit testbench runs
 -----------------------

@@ -55,9 +55,8 @@ package hd_model_pkg;
     int          packet;
   } span_t;
 
-  // Outcome of a budgeted layer against the 97% fill rule. The first two
-  // reach it or fall under a case of the specification's fill table;
-  // the last two are not such a case.
+  // Outcome of a budgeted layer against the 97% fill rule. The last two
+  // are no case of the specification's fill table.
   typedef enum int {
     FILL_REACHED,
     FILL_LATER_BUDGET,
