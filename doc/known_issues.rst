@@ -34,28 +34,45 @@ as known issues instead of failures. Each is given with its reason.
        requires the tile to complete with ``BUDGET_IMPOSSIBLE``. The
        one-tile case ``err_budget`` (budgets of 1 to 13 bytes) and
        ``t2_budget_impossible_s17`` pass, so the hang depends on this job.
-   * - ``constrained_s1``, ``small_constrained_s1``
-     - Both decoders differ from the source of the budgeted 5/3 image
-       ``c1_0`` (256 against 0 at its first sample), whose codestream
-       matches the model byte for byte. Whether the scoreboard should expect
-       a bit-exact decode of this image, whose single budgeted layer is
-       impossible in some tiles, is not settled.
    * - ``constrained_s2``, ``small_constrained_s2``
      - The first tile (RPCL, 9/7 with ICT, one budgeted layer, three
        components of 16 bits) gets no status entry within its job limit
        (445,168 cycles on the default build, 379,280 on the small one). Not
        yet diagnosed.
    * - ``constrained_s3``
-     - Both decoders differ from the source of the budgeted image ``c3_1``
-       (30,314 against 30,310 at its first sample), and layer 0 of tile
-       ``c3_0.t0`` reaches 182 of its 191-byte budget (95.3%) with close
-       budget pairs, which may be the specification's first exception. Not
-       yet diagnosed.
+     - The first tile (``c3_0.t0``, 9/7, ten budgeted layers in close
+       pairs) needs about 560,000 clocks and gives no status within the
+       runner's 900 s wall-clock limit on a loaded machine. Run with a CPU
+       limit of 2,400 s, it matches the model byte for byte. Its layer 0
+       reaches 182 of 191 bytes (95.3%), which is the specification's case
+       of a later budget that leaves too little room (effective budget 182
+       bytes), so it is excused.
    * - ``random_style_s2`` (``make regress``)
      - Component 1 (12-bit unsigned, style 0x17) of the first tile codes
-       one more bit-plane than the model (zero bit-plane code 0xFF against
-       0xEF in packet l0 r0 c1 p0). Seen before the rate stage was rebuilt
-       and not run again.
+       one more bit-plane than the model: byte 133, the first header byte
+       of packet l0 r0 c1 p0, is 0xFF against 0xEF, and its tile-part is
+       1,629 bytes long against the model's 822.
+   * - ``constrained_s10`` (``make regress``)
+     - In tile ``c10_0.t0`` (1 x 6 samples, three 1-bit components, LRCP,
+       budgets of 33, 38 and 72 bytes) the first two layers are impossible
+       in both, and the third holds other contributions than the model's.
+       Byte 202, the first byte of packet l2 r1 c2 p0, is 0x00 against
+       0x92. The encoder specification does not say which threshold an
+       impossible layer leaves for the next layer's bisection.
+   * - ``constrained_s17`` (``make regress``)
+     - Tile ``c17_0.t0`` is one sample wide at an odd x, with two 15-bit
+       9/7 components. Byte 132, the first header byte of packet l0 r1 c0
+       p0, is 0xF0 against 0xEB, and the tile is 510 bytes against 478.
+   * - ``constrained_s26`` (``make regress``)
+     - Component 2 of tile ``c26_0.t0`` (RCT, 7-bit signed, reset and
+       terminate-all) codes far more bit-planes than the model. Byte 3005,
+       the first byte of packet l0 r0 c2 p0, is 0xE0 against 0xE7, and its
+       tile-part is 11,320 bytes against 1,807.
+   * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``,
+       ``s16``, ``s18`` to ``s24``, ``small_constrained_s3`` to ``s5``
+       (``make regress``)
+     - Each stops at the 120 s CPU limit of its line on a loaded machine.
+       Every tile that completed before it matched the model.
    * - ``perf_small_lossy`` (``make perf``)
      - Back-to-back 64 x 64 9/7 tiles with sixteen budgeted layers gave no
        status within 2,000,000 cycles before the rate stage was rebuilt.
@@ -155,12 +172,13 @@ yet.
   apparent. The RTL matched the model, and the run could not be repeated
   after a latency change altered the stimulus, so the model was not
   examined.
-* The 9/7 reconstruction margin against the double-precision model has not
-  been measured on encoder output, because no 9/7 component of the runs
-  made was judged by the 0.2 dB check. In model-only runs the decoders
-  differ from the double model by up to 2.67 dB at 12 bits and up to 14.4 dB
-  at 13 to 16 bits; whether the fixed-point words or the decoders cause
-  this is not known.
+* The encoder's specified 9/7 arithmetic cannot hold the 0.2 dB rule at
+  fine steps on deep components. The Q14 lifting and scaling constants
+  change the band gains by 1e-5 to 4e-5 a filter pass, which reaches 3.8
+  square LSB on a 16-bit component, while the decoders and the step sizes
+  add nothing measurable (Hoddesdon-J2K Verification Plan, section 6.6). The constants
+  need more fraction bits, or the rule needs a floor for deep components,
+  and neither is settled.
 * The MQ stuffing rule is proved to 12 clocks from reset on this revision
   (``make formal``), and a hand run reached 15 clocks on the coder before
   its pass-length change. The induction invariants need the interval value

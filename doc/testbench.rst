@@ -213,19 +213,22 @@ Every job that completes with ``OK`` is checked further as follows.
        equals the encoder's once the bytes match) are within the budget,
        unless ``BUDGET_IMPOSSIBLE`` is set
    * - 97% fill
-     - Where the probe's lossless size through the layer exceeds the budget
-       and ``BUDGET_IMPOSSIBLE`` is clear, the layer holds at least 97% of
-       its budget. A shortfall fails the test at its end, after the other
-       checks of the run, and the lowest fill is printed
+     - Where the model's lossless size of the layer exceeds the budget and
+       ``BUDGET_IMPOSSIBLE`` is clear, the layer holds at least 97% of its
+       budget or falls under a case of the specification's fill table
+       (Hoddesdon-J2K Verification Plan, section 2.2). An excused layer
+       prints an ``EXCUSED`` line with its case. A shortfall outside those
+       cases fails the test at its end, after the other checks of the run
    * - Marker rule
      - No 0xFF in a packet header or code-block body is followed by a byte
        above 0x8F, the SOP segment and the EPH marker excepted
    * - Reversible images
-     - ffmpeg and OpenJPEG both decode the image, and every sample equals
-       the source
+     - ffmpeg and OpenJPEG both decode the image, and every sample of a
+       tile that sends every pass equals the source
    * - Irreversible images
      - Reversible components exact, and each 9/7 component's PSNR from
-       ffmpeg within 0.2 dB of the double-precision model's
+       ffmpeg within 0.2 dB of the double-precision model's, over the tiles
+       that send every pass
 
 When every tile of an image has completed with ``OK``, the tile outputs are
 concatenated in submission order and written under
@@ -267,12 +270,13 @@ output to integers. Below that, the decoders' own arithmetic decides the
 result (on one 14-bit near-lossless case ffmpeg and OpenJPEG differ by
 2.3 dB from each other near 86 dB), and on a few samples one rounding step
 moves the PSNR by more than 0.2 dB. Such components are printed with their
-difference and marked as not judged. An image
-whose layers leave passes out is not judged, because the double model codes
-every pass, and this is printed. ROI images are judged on OpenJPEG, because
+difference and marked as not judged. Tiles whose layers leave passes out
+are left out of the comparison, because the double model codes every pass,
+and an image with no other tile is not judged, which is printed. ROI images are judged on OpenJPEG, because
 ffmpeg 7.1 misdecodes ROI blocks. Every 9/7 component prints a
-``RECON97`` line with both PSNR values and their difference, and the run's
-summary prints the largest difference of a judged component, its margin to
+``RECON97`` line with both PSNR values and their difference, each image a
+line with its worst judged difference and its margin to 0.2 dB, and the
+run's summary prints the largest difference of a judged component, its margin to
 the 0.2 dB limit, and the largest difference of a component not judged.
 
 The protocol checks are listed below. Each one fails the test at once.
@@ -797,8 +801,9 @@ of the default list were not run on this version.
    * - ``model_style_s1``, ``model_style_s2``
      - Pass
 
-No 9/7 component reached the accuracy judgement in these runs, so the
-0.2 dB margin on encoder output is still not measured.
+No 9/7 component reached the accuracy judgement in these runs. The later
+runs of the constrained and random lines are given in the Hoddesdon-J2K
+Verification Plan, section 6.4.
 
 The parts that run without the encoder were checked as follows.
 
@@ -816,8 +821,8 @@ The parts that run without the encoder were checked as follows.
   differences stayed within 2.7 dB. Components of 13 to 16 bits differed
   by up to 14.4 dB (for example ffmpeg 93.3 dB against 106.1 dB on a
   15-bit component, an error of about 0.4 against 0.03 LSB squared), and
-  OpenJPEG lies 2.3 dB below ffmpeg on a 14-bit one. Whether the encoder's 9/7 word format or the
-  decoders' single-precision arithmetic causes this is not known.
+  OpenJPEG lies 2.3 dB below ffmpeg on a 14-bit one. The cause is the
+  encoder's Q14 constants (Hoddesdon-J2K Verification Plan, section 6.6).
 * The OpenJPEG decode of the PGX files and its sign handling were checked
   on the model self-check's codestreams (section 6.3 of the verification
   plan).
