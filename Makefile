@@ -69,8 +69,8 @@ coverage:
 	python3 scripts/coverage.py --build $(TEST_BUILD)
 
 # Target-tile throughput and MQ busy figures (outside CI): lossless with one
-# layer, 9/7 with sixteen budgeted layers, 9/7 with 32x32 blocks, and the
-# period of back-to-back 64x64 tiles, lossless and 9/7
+# layer and 9/7 with sixteen budgeted layers, each with 64x64 and 32x32
+# blocks, and the period of back-to-back 64x64 tiles, lossless and 9/7
 perf:
 	python3 scripts/run_tests.py --list perf.list --jobs $(JOBS) --timeout 7200 --build $(TEST_BUILD)
 	@grep -h "PERF " $(TEST_BUILD)/top/perf_*.log

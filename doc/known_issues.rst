@@ -103,21 +103,29 @@ yet.
 3. Targets Not Met or Not Measured
 ==================================
 
-* MQ busy during block coding on the lossless target tiles is 74.3%
-  against 75% (``make perf``, ``perf_lossless``, on this revision's lane
-  and rate stage), the best of two attempts. Lanes held a block in 80.4% of
-  the block-coding time and took a pair in 92.4% of the clocks in which they
-  held one, so the front stage's tile period caps the figure near 77.6%.
-* Tile period on the lossless target tiles is 0.875 cycles a sample
-  (``make perf``, ``perf_lossless``). The 9/7 case with sixteen budgeted
-  layers (``perf_lossy``), the 32 x 32 block case (``perf_cb32``) and the
-  rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were not
-  measured on this revision.
-* Back-to-back 64 x 64 three-component lossless tiles run at 1.754 cycles a
-  sample (21,559 clocks a tile, ``make perf``, ``perf_small``), with MQ busy
-  at 37.5%. The cause is not identified. The 9/7 twin ``perf_small_lossy``
-  gave no status within 2,000,000 cycles on the revision before the rate
-  stage was rebuilt and was not run again.
+* MQ busy during block coding on the lossless target tiles with 64 x 64
+  blocks is 74.4% against 75% (``make perf``, ``perf_lossless``). Lanes held
+  a block in 80.5% of the block-coding time and took a pair in 92.4% of the
+  clocks in which they held one. With 32 x 32 blocks the figure is 82.4%
+  (``perf_cb32_lossless``).
+* The 9/7 target tiles with sixteen budgeted layers and 64 x 64 blocks
+  (``perf_lossy``) miss the tile period. No tile had completed when the run
+  was stopped at 5,250,000 clocks, against a target period of 216,269 clocks
+  a tile. The lossless twin ends its coding stage near clock 256,000 and
+  completes its first tile at 351,035, so most of this time lies in the
+  rate or packet stage, which the run did not report before it was stopped.
+  The job limit had not been reached, so the run is not counted as a hang.
+* The 9/7 target tiles with sixteen budgeted layers and 32 x 32 blocks
+  (``perf_cb32``) were not measured. The run was stopped after 31 minutes
+  while the reference model was still predicting its tiles. The rate
+  stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were not
+  measured either.
+* Back-to-back 64 x 64 three-component lossless tiles run at 1.671 cycles
+  a sample (20,538 clocks a tile, ``make perf``, ``perf_small``), with MQ
+  busy at 39.5%. The packet stage takes 19,094 clocks a tile (1.55 a sample)
+  and waits at most about 3,000 clocks between tiles, so it sets the period.
+  The 9/7 twin ``perf_small_lossy`` had completed no tile when it was
+  stopped at 2,000,000 clocks.
 * The lane synthesizes to 78,690 cells and 9,114 flops against a budget of
   60,000 cells (``syn/synth.sh lane``), the best of two attempts (175,000
   before the first and 102,431 before the second). The pass engines' sample

@@ -970,6 +970,125 @@ class hd_tb_tests;
   // Performance
   // ---------------------------------------------------------------------------
 
+  // Stage clocks of each tile seen at the ports
+  typedef enum int {
+    STAGE_FRONT,
+    STAGE_CODING,
+    STAGE_RATE,
+    STAGE_PACKET
+  } perf_stage_e;
+
+  localparam int PERF_TILES_MAX = 16;
+  localparam int PERF_STAGES = 4;
+
+  longint stage_first[PERF_TILES_MAX][PERF_STAGES];
+  longint stage_last [PERF_TILES_MAX][PERF_STAGES];
+  int     slot_owner [3];
+  int     front_tile;
+  int     coef_slot;
+
+  function void stamp(int tile, perf_stage_e stage);
+    if (tile < 0 || tile >= PERF_TILES_MAX) return;
+    if (stage_first[tile][stage] < 0) stage_first[tile][stage] = env.cycle;
+    stage_last[tile][stage] = env.cycle;
+  endfunction
+
+  function int slot_of(bit [31:0] addr);
+    longint offset = longint'(addr) - longint'(env.work_base);
+    if (offset < 0 || offset >= 3 * longint'(env.slot_size)) return -1;
+    return int'(offset / env.slot_size);
+  endfunction
+
+  function int slot_tile(bit [31:0] addr);
+    int slot = slot_of(addr);
+    return (slot < 0) ? -1 : slot_owner[slot];
+  endfunction
+
+  function int output_tile(hd_tb_job jobs[$], bit [31:0] addr);
+    foreach (jobs[t])
+    if (addr >= jobs[t].out_addr && longint'(addr) < longint'(jobs[t].out_addr) + jobs[t].out_cap)
+      return t;
+    return -1;
+  endfunction
+
+  // A tile slot changes hands only after the packet stage releases it, and
+  // the front stage writes one tile at a time, so a new slot in the
+  // coefficient writes starts the next tile.
+  task watch_port_a();
+    int coef_writes[$];
+    forever begin
+      @(env.a_vif.mon);
+      if (env.a_vif.mon.arvalid && env.a_vif.mon.arready && env.a_vif.mon.arid == 1)
+        stamp(slot_tile(env.a_vif.mon.araddr), STAGE_CODING);
+      if (env.a_vif.mon.awvalid && env.a_vif.mon.awready) begin
+        int slot = slot_of(env.a_vif.mon.awaddr);
+        if (slot >= 0 && slot != coef_slot) begin
+          front_tile++;
+          slot_owner[slot] = front_tile;
+          coef_slot = slot;
+        end
+        if (slot >= 0) stamp(slot_owner[slot], STAGE_FRONT);
+        coef_writes.push_back(slot < 0 ? -1 : slot_owner[slot]);
+      end
+      if (env.a_vif.mon.bvalid && env.a_vif.mon.bready && coef_writes.size() > 0)
+        stamp(coef_writes.pop_front(), STAGE_FRONT);
+    end
+  endtask
+
+  task watch_port_b(hd_tb_job jobs[$]);
+    int table_reads[$];
+    int writes[17][$];
+    forever begin
+      @(env.b_vif.mon);
+      if (env.b_vif.mon.arvalid && env.b_vif.mon.arready) begin
+        int tile = slot_tile(env.b_vif.mon.araddr);
+        if (env.b_vif.mon.arid == 0) begin
+          stamp(tile, STAGE_RATE);
+          table_reads.push_back(tile);
+        end else stamp(tile, STAGE_PACKET);
+      end
+      if (env.b_vif.mon.rvalid && env.b_vif.mon.rready && env.b_vif.mon.rlast &&
+          env.b_vif.mon.rid == 0 && table_reads.size() > 0)
+        stamp(table_reads.pop_front(), STAGE_RATE);
+      if (env.b_vif.mon.awvalid && env.b_vif.mon.awready && env.b_vif.mon.awid <= 16) begin
+        int id = env.b_vif.mon.awid;
+        int tile = (id == 16) ? output_tile(jobs, env.b_vif.mon.awaddr)
+                              : slot_tile(env.b_vif.mon.awaddr);
+        stamp(tile, id == 16 ? STAGE_PACKET : STAGE_CODING);
+        writes[id].push_back(tile);
+      end
+      if (env.b_vif.mon.bvalid && env.b_vif.mon.bready && env.b_vif.mon.bid <= 16 &&
+          writes[env.b_vif.mon.bid].size() > 0)
+        stamp(writes[env.b_vif.mon.bid].pop_front(),
+              env.b_vif.mon.bid == 16 ? STAGE_PACKET : STAGE_CODING);
+    end
+  endtask
+
+  // Progress with the first clock each stage has seen of every tile, so a
+  // run stopped by the watchdog still shows where its tiles were
+  task report_progress(int tile_count);
+    forever begin
+      string stages = "";
+      env.wait_cycles(250_000);
+      for (int t = 0; t < tile_count && t < PERF_TILES_MAX; t++)
+      if (stage_first[t][STAGE_FRONT] >= 0)
+        stages = {
+          stages,
+          $sformatf(
+              " t%0d %0d/%0d/%0d/%0d-%0d",
+              t,
+              stage_first[t][STAGE_FRONT],
+              stage_first[t][STAGE_CODING],
+              stage_first[t][STAGE_RATE],
+              stage_first[t][STAGE_PACKET],
+              stage_last[t][STAGE_PACKET]
+          )
+        };
+      hd_tb_report::info($sformatf("perf: cycle %0d, %0d of %0d tiles done,%s", env.cycle,
+                                   env.scoreboard.finished.size(), tile_count, stages));
+    end
+  endtask
+
   // Three-component 12-bit tiles (256 x 256 unless given), five levels,
   // measured after the first tile. The 9/7 case uses ICT, steps of one unit
   // at the band's gain and sixteen budgeted layers spaced by about 0.4 octaves.
@@ -980,7 +1099,12 @@ class hd_tb_tests;
     hd_tb_image image;
     bit [31:0] cycles, coding, mq_active, lane_busy, tiles;
     real noise = 256.0;
+    real pairs_per_sample;
     longint pairs = 0;
+    longint rate_sum = 0;
+    longint packet_sum = 0;
+    longint samples;
+    longint port_period;
 
     env.init();
     if (!env.max_cycles_given) env.max_cycles = 40_000_000;
@@ -997,6 +1121,7 @@ class hd_tb_tests;
     base_job.xsiz = tile_side * tile_count;
     base_job.ysiz = tile_side;
     base_job.count_tiles();
+    samples = base_job.samples();
     if (lossy) begin
       base_job.layers = 16;
       for (int c = 0; c < 3; c++) begin
@@ -1021,6 +1146,20 @@ class hd_tb_tests;
                                    jobs[0].full_bytes[15]));
     end
 
+    // stage clocks at the ports
+    foreach (stage_first[t, s]) begin
+      stage_first[t][s] = -1;
+      stage_last[t][s]  = -1;
+    end
+    slot_owner = '{-1, -1, -1};
+    front_tile = -1;
+    coef_slot  = -1;
+    fork
+      watch_port_a();
+      watch_port_b(jobs);
+      report_progress(tile_count);
+    join_none
+
     // counters start when the first tile completes
     fork
       env.run_jobs(jobs, entries);
@@ -1035,12 +1174,43 @@ class hd_tb_tests;
     env.regs.read(REG_PERF_MQ_ACTIVE, mq_active);
     env.regs.read(REG_PERF_LANE_BUSY, lane_busy);
     env.regs.read(REG_PERF_TILES, tiles);
+
+    // Rate clocks run from the tile's first pass-table read to its first
+    // packet-stage read, which overstates them when the packet stage was
+    // still busy with the tile before.
+    for (int t = 0; t < tile_count && t < PERF_TILES_MAX; t++) begin
+      longint rate = stage_first[t][STAGE_PACKET] - stage_first[t][STAGE_RATE];
+      longint packet = stage_last[t][STAGE_PACKET] - stage_first[t][STAGE_PACKET];
+      longint packet_free = (t == 0) ? 0 : stage_last[t-1][STAGE_PACKET];
+      if (t > 0) begin
+        rate_sum += rate;
+        packet_sum += packet;
+      end
+      $display(
+          "PERF_TILE %s tile=%0d front=%0d..%0d coding=%0d..%0d rate=%0d..%0d packet=%0d..%0d rate_clocks=%0d (%0.3f a sample) packet_clocks=%0d (%0.3f a sample) packet_stage_free_at=%0d",
+          name, t, stage_first[t][STAGE_FRONT], stage_last[t][STAGE_FRONT],
+          stage_first[t][STAGE_CODING], stage_last[t][STAGE_CODING], stage_first[t][STAGE_RATE],
+          stage_last[t][STAGE_RATE], stage_first[t][STAGE_PACKET], stage_last[t][STAGE_PACKET],
+          rate, real'(rate) / real'(samples), packet, real'(packet) / real'(samples), packet_free);
+    end
+
+    pairs_per_sample = real'(pairs) / (real'(samples) * tile_count);
+    port_period = (stage_last[tile_count-1][STAGE_PACKET] - stage_last[0][STAGE_PACKET]) /
+        (tile_count - 1);
     $display(
-        "PERF %s cycles_per_sample=%0.3f tile_period=%0d mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d",
-        name, real'(cycles) / (real'(base_job.samples()) * (tile_count - 1)),
-        cycles / (tile_count - 1),
-        real'(mq_active) / (real'(coding) * env.limits.coders + 1e-9),
-        real'(pairs) / (real'(base_job.samples()) * tile_count), tiles, coding, lane_busy);
+        "PERF %s cycles_per_sample=%0.3f tile_period=%0d mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d rate_clocks=%0d packet_clocks=%0d samples=%0d port_period=%0d",
+        name, real'(cycles) / (real'(samples) * (tile_count - 1)), cycles / (tile_count - 1),
+        real'(mq_active) / (real'(coding) * env.limits.coders + 1e-9), pairs_per_sample, tiles,
+        coding, lane_busy, rate_sum / (tile_count - 1), packet_sum / (tile_count - 1), samples, port_period);
+    $fflush();
+
+    // The target figures hold only on tiles of at most twelve pairs a sample
+    if (tile_side == 256 && pairs_per_sample > 12.0)
+      hd_tb_report::late_error($sformatf(
+                               "%s: %0.2f pairs a sample, above the twelve of the target tiles",
+                               name,
+                               pairs_per_sample
+                               ));
     env.scoreboard.decode_image(name, image, entries);
   endtask
 
@@ -1075,6 +1245,7 @@ class hd_tb_tests;
       "perf_lossless":     run_perf("perf_lossless", 0, 6);
       "perf_lossy":        run_perf("perf_lossy", 1, 6);
       "perf_cb32":         run_perf("perf_cb32", 1, 5);
+      "perf_cb32_lossless": run_perf("perf_cb32_lossless", 0, 5);
       "perf_small":        run_perf("perf_small", 0, 6, 64, 16);
       "perf_small_lossy":  run_perf("perf_small_lossy", 1, 6, 64, 16);
       "model_ffmpeg":      test_model_ffmpeg();

@@ -90,17 +90,24 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 ## Measured results
 
 The target-tile figures come from testbench-made 256 x 256 three-component
-12-bit tiles (smooth fields with noise, 10.9 context-decision pairs a
-sample), lossless with one layer, 64 x 64 blocks, five levels and a
-100-cycle read latency, over tiles 2 to 4. The 9/7 case with sixteen
-budgeted layers and the 32 x 32 block case are in `make perf` and were not
-run on this revision.
+12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
+latency, four tiles a run, with the tile period taken over tiles 2 to 4. The
+5/3 tiles average 10.9 context-decision pairs a sample and the 9/7 tiles
+10.1. The rate and packet clocks run from a tile's first pass-table read to
+its first packet-stage read, and from there to its last codestream write
+response.
 
 | Figure | Result | Make target |
 |---|---|---|
-| Steady-state tile period, lossless target tiles (target at most 1.1) | 0.875 cycles a sample | `make perf` |
-| MQ coders busy during block coding, lossless target tiles (target at least 75%) | 74.3%, missed | `make perf` |
-| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.754 cycles a sample | `make perf` |
+| Steady-state tile period, lossless, 64 x 64 blocks (target at most 1.1) | 0.874 cycles a sample | `make perf` |
+| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.4%, missed | `make perf` |
+| Steady-state tile period, lossless, 32 x 32 blocks (target at most 1.1) | 0.799 cycles a sample | `make perf` |
+| MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% | `make perf` |
+| Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) | `make perf` |
+| Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 5,250,000 clocks (run stopped), missed | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | not measured, run stopped in the reference model | `make perf` |
+| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample, with the packet stage at 19,094 clocks a tile | `make perf` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/unit/smoke` and `dv/top` | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690, over budget | `make synth U=lane` |
