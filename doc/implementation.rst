@@ -176,8 +176,8 @@ timed with the data.
 3.2 Whole encoder
 -----------------
 
-The default build has about three million cells, most of them in sixteen
-identical lanes. Neither one Yosys run nor one flat OpenSTA run of that
+The default build has more than two million cells, most of them in
+sixteen identical lanes. Neither one Yosys run nor one flat OpenSTA run of that
 netlist fits the memory of one build machine, so the whole encoder is timed
 hierarchically. The glue logic of ``hd_top`` is mapped with every unit as a
 black box, and each black box is renamed to its unit, so the sixteen lanes
@@ -260,22 +260,21 @@ fifth of the period is left on the far side of every port.
 4.1 Run
 -------
 
-The results below are from ``make synth`` on commit 73630bc, elaborated
-once. The units were synthesized and timed one at a time from that
-elaboration, continued with ``SYNTH_REUSE=elab`` after the first units had
-finished. The lane rows come from a run of ``syn/synth.sh lane`` whose
-elaboration of the same commit was identical byte for byte. Changes made
-after that commit are not included. In particular the ``hd_cbsched``
-netlist has no stale-address mark in its fetch engine (Hoddesdon-J2K Block
-Scheduler, section 7), which adds one flop and a few gates.
+The results below are from one run of ``make synth`` on commit 375fdc6
+(``375fdc629e8e5789a589807f633f92fe960ada46``) into an empty build folder,
+with two units at a time (``SYNTH_JOBS=2``). Every unit was synthesized and
+timed from one elaboration, and the whole encoder was then timed from the
+unit models. The run took one hour, of which ``hd_rate`` and ``hd_t2`` took
+22 to 24 minutes each. It ends with a failure, because the lane and the
+default build are over their cell budgets (section 4.5). No setup check
+fails.
 
 4.2 Size
 --------
 
-The size of the default build by unit, as measured by ``make synth``, is
-listed below. Cells are standard cells without the macros, the area includes
-the macros, and the lane row counts all sixteen lanes. The glue of
-``hd_top`` maps to no standard cell.
+The size of the default build by unit is listed below. Cells are standard
+cells without the macros, the area includes the macros, and the lane row
+counts all sixteen lanes. The glue of ``hd_top`` maps to no standard cell.
 
 .. list-table::
    :header-rows: 1
@@ -312,31 +311,31 @@ the macros, and the lane row counts all sixteen lanes. The glue of
      - 1.74
    * - ``hd_cbsched``
      - 1
-     - 70,908
-     - 14,476
+     - 70,947
+     - 14,485
      - 10
      - 2.16
    * - ``hd_lane``
      - 16
-     - 1,638,896
-     - 203,424
-     - 544
-     - 66.61
+     - 1,259,040
+     - 145,824
+     - 592
+     - 62.34
    * - ``hd_rate``
      - 1
-     - 200,071
-     - 36,435
-     - 49
-     - 14.48
+     - 217,910
+     - 35,795
+     - 207
+     - 32.35
    * - ``hd_t2``
      - 1
-     - 197,295
-     - 36,294
-     - 49
-     - 14.44
+     - 200,277
+     - 36,987
+     - 61
+     - 16.36
    * - ``hd_cs``
      - 1
-     - 40,573
+     - 40,833
      - 9,165
      - 0
      - 0.81
@@ -366,23 +365,23 @@ the macros, and the lane row counts all sixteen lanes. The glue of
      - 0.10
    * - Total
      - 28
-     - 2,387,475
-     - 344,683
-     - 683
-     - 108.37
+     - 2,028,739
+     - 287,145
+     - 901
+     - 123.89
 
-The lane alone holds 102,431 cells against its budget of 60,000, and the
-default build 2,387,475 against 1.3 million, so ``make synth`` fails both
-budget checks.
+One lane holds 78,690 cells, 9,114 flops and 37 macros. Most of the macro
+area of ``hd_rate`` is in its slot and record stores (88 macros, 13.0 mm²)
+and the level memories of its header coder (95 macros, 13.1 mm²).
 
 4.3 Unit timing
 ---------------
 
-The worst setup path of each unit at the slow corner, as measured by
-``make synth``, is listed below. Depth
-counts the gate levels between the launch and capture registers, without the
-buffers that the timing step inserted. A path from ``rst_n`` or another
-port carries the input delay of the constraints.
+The worst setup path of each unit at the slow corner is listed below with
+the unit's worst hold slack. Depth counts the gate levels between the launch
+and capture registers, without the buffers that the timing step inserted. A
+path from ``rst_n`` or another port carries the input delay of the
+constraints.
 
 .. list-table::
    :header-rows: 1
@@ -390,93 +389,113 @@ port carries the input delay of the constraints.
    * - Unit
      - Start
      - End
-     - Slack (ns)
+     - Setup slack (ns)
      - Depth
+     - Hold slack (ns)
    * - ``hd_ctrl``
      - ``front_job[2606]``
      - ``u_seq/slot_layout[510]``
      - 5.45
      - 49
+     - -0.75
    * - ``hd_ingest``
      - ``rst_n``
      - ``job.ready``
      - 8.65
      - 3
+     - -0.71
    * - ``hd_dwt``
      - ``u_lift/u_row_buffer`` macro
      - ``u_lift/u_vert_a/p2_sum[65]``
      - 2.10
      - 29
+     - -0.82
    * - ``hd_quant``
      - ``setup_comp[0]``
      - ``u_bands/rects[38]``
      - 2.49
      - 46
+     - -0.68
    * - ``hd_cbsched``
      - ``u_dispatch_order/rd_ptr[1]``
      - ``ready_rows[389]``
      - 3.77
      - 56
+     - -0.95
    * - ``hd_lane``
-     - ``u_bpc/g_bank[5].u_coef`` macro
-     - ``u_bpc/top[4]``
-     - 1.61
-     - 28
+     - ``u_bpc/g_bank[6].u_coef`` macro
+     - ``u_bpc/save_max[4]``
+     - 3.33
+     - 22
+     - -0.93
    * - ``hd_rate``
-     - ``u_engine/u_hdr/u_pack/p_left[5]``
-     - ``u_engine/hdr.bytes[30]``
-     - -2.69
-     - 63
+     - ``u_source/u_slots/g_slot[1].u_slot`` macro
+     - ``sweep_packets[15]``
+     - 0.32
+     - 43
+     - -0.65
    * - ``hd_t2``
-     - ``u_engine/u_hdr/u_pack/p_left[6]``
-     - ``u_engine/hdr.bytes[31]``
-     - -2.90
-     - 64
+     - ``u_engine/u_hdr/u_pack/p_beat[163]``
+     - ``u_engine/u_hdr/u_pack/acc[0]``
+     - 0.53
+     - 53
+     - -0.78
    * - ``hd_cs``
-     - ``job_q[2529]``
+     - ``offset[1]``
      - ``pkt.ready``
-     - 6.01
-     - 25
+     - 6.99
+     - 21
+     - 0.15
    * - ``hd_axi_rd_arb`` (port A)
      - ``m_rid[2]``
      - ``client[1].rdata[100]``
      - 7.75
      - 4
+     - 0.17
    * - ``hd_axi_wr_arb`` (port A)
      - ``m_bid[4]``
      - ``client[0].bresp[0]``
      - 8.33
      - 4
+     - 0.18
    * - ``hd_axi_rd_arb`` (port B)
      - ``m_rid[2]``
      - ``client[1].rdata[100]``
      - 7.75
      - 4
+     - 0.17
    * - ``hd_axi_wr_arb`` (port B)
      - ``flush``
      - ``client[9].awready``
      - 4.46
      - 23
+     - 0.17
 
-Every front-stage, coding-stage and control unit meets the clock. ``hd_rate``
-and ``hd_t2`` fail in the header packer that both instantiate (section 4.5).
+Every unit meets 64 MHz before placement. The smallest margins are in
+``hd_rate`` and ``hd_t2``. The ``hd_rate`` path starts at a read of the slot
+store, which arrives 7.1 ns after the clock, and runs through ``u_source``
+into the packet count of ``u_tally``. The ``hd_t2`` path stays
+inside the header packer. Both margins hold no wire delay beyond the
+wire-load model and no clock skew.
 
-The hold slack before the clock tree is built is negative in most units, by
-up to 0.95 ns. It is left to hold repair in the layout flow and does not fail
-the run. A read from a macro arrives about 5.2 ns after the clock at the slow
-corner (``RM_IHPSG13_2P_256x16``), so a path that starts at a macro output has
-about 10 ns for its logic.
+The hold slack before the clock tree is built is negative in every unit
+but ``hd_cs`` and the arbiters, by up to 0.95 ns. It is left to hold repair
+in the layout flow and does not fail the run. A read from a macro arrives
+5.2 ns (``RM_IHPSG13_1P_256x48``) to 7.4 ns (``RM_IHPSG13_2P_1024x32``)
+after the clock on the worst paths of this run, so a path that starts at a
+macro output has about 8 to 10 ns for its logic.
 
 4.4 Whole encoder
 -----------------
 
-The inter-unit paths of the whole encoder, timed by ``make synth`` from the
-unit models as section 3.2 describes, meet the clock. The worst setup slack is 4.62 ns
-and no inter-unit path fails. The worst hold slack is -0.83 ns, in a unit
-model, and is left to hold repair as above. The worst setup paths to the
-endpoints with the least slack are listed below. A name is the unit pin
-that the path leaves or enters, and the paths of the other lanes and other
-``b_awready`` endpoints follow with slacks up to 7.2 ns.
+The inter-unit paths of the whole encoder, timed from the unit models as
+section 3.2 describes, meet the clock. The worst setup slack is 5.19 ns and
+no inter-unit path fails. The worst hold slack is -0.89 ns, from
+``u_cbsched/lanes_0_.fill_data[0]`` to ``g_lane_0_.u_lane/ctl.fill_data[0]``
+against a hold time of 0.96 ns inside the lane model, and is left to hold
+repair as above. The worst setup paths to the endpoints with the least
+slack are listed below. A name is the unit pin that the path leaves or
+enters.
 
 .. list-table::
    :header-rows: 1
@@ -484,97 +503,57 @@ that the path leaves or enters, and the paths of the other lanes and other
    * - Start
      - End
      - Slack (ns)
-   * - ``u_cs/pkt.ready``
-     - ``u_t2/pkt.ready``
-     - 4.62
    * - ``g_lane_0_.u_lane/ctl.mq_active``
      - ``u_ctrl/lane_mq_active[0]``
-     - 5.13
+     - 5.19
+   * - ``u_cs/done.result[42]``
+     - ``pslverr`` (port)
+     - 6.23
    * - ``b_awready`` (port)
      - ``g_lane_9_.u_lane/axi.awready``
      - 6.28
-   * - ``u_cs/done.result[42]``
-     - ``pslverr`` (port)
+   * - ``u_rate/alloc.fill_layer[3]``
+     - ``u_t2/alloc.fill_layer[3]``
      - 6.34
-   * - ``rst_n`` (port)
-     - ``u_cbsched/rst_n``
-     - 6.91
+   * - ``u_cs/done.result[42]``
+     - ``u_ctrl/done_packet.result[42]``
+     - 6.38
+   * - ``u_t2/pkt.count[1]``
+     - ``u_t2/pkt.ready``
+     - 6.47
 
-The path from ``u_cs`` to ``u_t2`` leaves a register of ``hd_cs`` 6.2 ns
-after the clock and meets a setup time of 4.5 ns inside ``hd_t2``, so it
-is short inside both units. Names with ``g_lane_0_`` stand for
-``g_lane[0]``, because the timing models rename interface and generate
-arrays that way.
+The worst path leaves a lane register 3.8 ns after the clock and meets a
+setup time of 6.4 ns inside ``hd_ctrl``, with no glue logic between. The
+path from ``u_t2/pkt.count`` to ``u_t2/pkt.ready`` passes through a
+combinational path of ``hd_cs``. The paths of the other lanes and the other
+``b_awready`` endpoints follow with slacks up to 6.9 ns. Names with
+``g_lane_0_`` stand for ``g_lane[0]``, because the timing models rename
+interface and generate arrays that way.
 
-4.5 Failing paths
------------------
-
-The failing paths are listed below with the change they need. Both are
-outside the front stage, the coding-stage scheduler and the control.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Path
-     - Change
-   * - ``hd_t2``
-     - ``u_engine/u_hdr/u_pack/p_left[6]`` to ``u_engine/hdr.bytes[31]``,
-       64 gate levels, -2.90 ns, -252.7 ns over all failing endpoints. The
-       count of bits left in the packer selects the output bytes through a
-       chain of multiplexers in the same clock.
-     - A register between the bit count and the byte select
-   * - ``hd_rate``
-     - ``u_engine/u_hdr/u_pack/p_left[5]`` to ``u_engine/hdr.bytes[30]``,
-       63 gate levels, -2.69 ns, -253.5 ns over all failing endpoints. This
-       is the same packer, because ``hd_rate`` instantiates the header coder
-       of ``hd_t2``.
-     - The same change, made once
-
-The lane (102,431 cells) and with it the default build (2,387,475 cells)
-are over their cell budgets, which ``make synth`` also reports as failures.
-
-4.6 Later unit runs
+4.5 Budget failures
 -------------------
 
-After the packer change, the rate-stage rebuild and the bit-plane coder
-changes, three units were synthesized again one at a time with
-``syn/synth.sh``. The results are listed below. The whole encoder was not
-timed again from these netlists, so sections 4.2 to 4.4 still describe
-commit 73630bc.
+``make synth`` fails two checks, both on size. The largest contributors are
+listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Flops
-     - Setup slack (ns)
-     - Hold slack before placement (ns)
-   * - ``hd_lane``
+   * - Check
+     - Result
+     - Largest parts
+   * - Lane, at most 60,000 cells
      - 78,690
-     - 9,114
-     - 3.33
-     - -0.93
-   * - ``hd_rate``
-     - 217,910
-     - 35,795
-     - 0.32
-     - -0.65
-   * - ``hd_t2``
-     - 200,277
-     - 36,987
-     - 0.53
-     - -0.78
+     - Three pass engines (33,504 cells), the rest of the bit-plane coder
+       (19,451), MQ coder (11,054), hull unit (7,504), writer (6,609)
+   * - Default build, at most 1.3 million cells
+     - 2,028,739
+     - Sixteen lanes (1,259,040), ``hd_rate`` (217,910), ``hd_t2``
+       (200,277)
 
-The packer now registers the bits taken in a clock and adds the byte count
-one step later, and the header coder has a register stage after tree level
-0, so the failing paths of section 4.5 are gone. Every unit meets 64 MHz
-before placement. The lane is still over its budget of 60,000 cells, and at
-these sizes the default build stays well over 1.3 million cells. The
-largest parts of ``hd_rate`` and ``hd_t2`` are their header coders (about
-80,000 to 106,000 cells, with the two largest tag-tree levels in flops) and
-precinct geometry (about 30,000 cells each).
+The header coders (106,608 cells in ``hd_rate`` and 113,399 in ``hd_t2``)
+and precinct geometry (29,870 cells each) are the largest parts of the rate
+and packet stages.
 
 5. Layout
 =========

@@ -119,20 +119,22 @@ yet.
   gave no status within 2,000,000 cycles on the revision before the rate
   stage was rebuilt and was not run again.
 * The lane synthesizes to 78,690 cells and 9,114 flops against a budget of
-  60,000 cells (``syn/synth.sh lane``), the best of two attempts (175,000
-  before the first and 102,431 before the second). The pass engines' sample
-  windows and bank crossbars (33,504 cells), the bank decoders and summary
-  scan (18,323), the MQ pass-length entries (6,147) and the writer's beat
-  buffer (3,818) remain.
-* The default build is about 2.39 million cells against 1.3 million
-  (``make synth`` on the revision before the lane, rate and packet changes
-  of this one). ``hd_rate`` (217,910 cells) and ``hd_t2`` (200,277) are
-  dominated by their header coders and precinct geometry.
-* Every unit meets 64 MHz at the slow corner before placement, but the whole
-  encoder was timed from unit timing models on the revision before this
-  one's lane, rate and packet changes (implementation notes, sections 4.4
-  and 4.6). Hold slack before placement is negative in several units
-  (down to -0.93 ns) and is left to hold repair after placement.
+  60,000 cells (``make synth`` on commit 375fdc6), the best of two attempts
+  (175,000 before the first and 102,431 before the second). The pass
+  engines' sample windows and bank crossbars (33,504 cells), the bank
+  decoders and summary scan (18,323), the MQ pass-length entries (6,147)
+  and the writer's beat buffer (3,818) remain.
+* The default build is 2,028,739 cells against 1.3 million (``make synth``
+  on commit 375fdc6). Sixteen lanes hold 1,259,040 of them, and ``hd_rate``
+  (217,910 cells) and ``hd_t2`` (200,277) are dominated by their header
+  coders and precinct geometry.
+* Every unit meets 64 MHz at the slow corner before placement, and so do
+  the inter-unit paths of the whole encoder, timed from unit timing models
+  (``make synth`` on commit 375fdc6, Hoddesdon-J2K Implementation, section
+  4). The margins of ``hd_rate`` (0.32 ns) and ``hd_t2`` (0.53 ns) hold no
+  placed wires. Hold slack before placement is negative in every unit but
+  ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
+  after placement.
 * ``.ci/run`` does not fit in 50 minutes on two cores. From a clean clone
   limited to six cores (``taskset``, ``JOBS=6``) it took 38 minutes and 171
   CPU-minutes, so two cores need at least about 86 minutes. Limited to two

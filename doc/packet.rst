@@ -674,5 +674,6 @@ are listed below.
      - -0.776 ns, block step into the segment memory macro
 
 The header coder's level memories take 79,000 cells and 14,300 flops, and
-``hd_t2_geom`` 29,900 cells. ``hd_cs`` was not synthesized with this
-revision.
+``hd_t2_geom`` 29,900 cells. ``make synth`` on commit 375fdc6 gave the same
+figures for ``hd_t2``, and 40,833 cells, 9,165 flops and 6.99 ns of setup
+slack for ``hd_cs``.

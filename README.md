@@ -103,9 +103,9 @@ run on this revision.
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.754 cycles a sample | `make perf` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/unit/smoke` and `dv/top` | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
-| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690, over budget | `make synth U=lane` |
-| Default build cells, SRAM macros excluded (budget 1.3 million) | about 2.39 million on the revision before this one's lane, rate and packet changes, over budget | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | met in every unit; inter-unit paths met from unit timing models on the previous revision | `make synth` |
+| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690 on commit 375fdc6, over budget | `make synth` |
+| Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | met on commit 375fdc6, 0.32 ns in the worst unit (`hd_rate`) and 5.19 ns between units | `make synth` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
