@@ -776,4 +776,5 @@ are listed below.
 The header coder's level memories take 79,000 cells and 14,300 flops, and
 ``hd_t2_geom`` 29,900 cells. The read-ahead takes 11,340 cells, of which
 6,455 are its queue of 16 steps in flops, and the block step 1,931.
-``hd_cs`` was not synthesized with this revision.
+``make synth`` on commit 375fdc6, before the read-ahead, gave 40,833 cells,
+9,165 flops and 6.99 ns of setup slack for ``hd_cs``.
