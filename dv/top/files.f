@@ -1,4 +1,5 @@
 -f rtl/hd_top.f
+-f rtl/hd_chk.f
 +incdir+dv/model
 +incdir+dv/tb
 dv/model/hd_model_pkg.sv
