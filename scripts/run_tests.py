@@ -4,13 +4,15 @@
 # Builds and runs the self-checking Verilator tests
 # =============================================================================
 import argparse
-import concurrent.futures
 import os
 import pathlib
+import queue
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -22,6 +24,9 @@ VERILATOR_FLAGS = [
     "--error-limit", "20",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
+# Whole-design testbenches, and the free memory a build needs to start beside other work
+HEAVY = ("top", "smoke")
+BUILD_MEMORY = 4 << 30
 
 
 def test_dirs(list_name):
@@ -29,6 +34,17 @@ def test_dirs(list_name):
     dirs += sorted((ROOT / "dv" / "top").glob(list_name))
     dirs += sorted((ROOT / "dv" / "top").glob("*/" + list_name))
     return [d.parent for d in dirs]
+
+
+def heavy(tdir):
+    return tdir.name in HEAVY or tdir.parent.name in HEAVY
+
+
+def mem_available():
+    for line in pathlib.Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) << 10
+    return 0
 
 
 def read_list(path):
@@ -53,6 +69,30 @@ def read_known():
     return known
 
 
+def timed(cmd, log, timeout=None, mode="w"):
+    # Each command runs in its own process group, and wait4 gives the CPU time
+    # of the whole group, compiler and simulator included.
+    with open(log, mode) as fh:
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        timer = threading.Timer(timeout, kill) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+    return proc.returncode, usage.ru_utime + usage.ru_stime, expired.is_set()
+
+
 def build(tdir, jobs, coverage):
     name = tdir.name
     out = BUILD / name
@@ -75,17 +115,16 @@ def build(tdir, jobs, coverage):
         os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     log = out / "build.log"
     start = time.time()
-    with open(log, "w") as fh:
-        rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
+    rc, cpu, _ = timed(cmd, log)
     # The C++ compiler has crashed here under memory pressure from parallel
     # builds; such a build is retried once on one job, and the retry is logged.
     crashed = re.compile(r"internal compiler error|Bus error|Segmentation fault|Killed signal")
     if rc != 0 and crashed.search(log.read_text(errors="replace")):
         print("build %-24s compiler crashed, retrying on one job" % tdir.name, flush=True)
         cmd[cmd.index("-j") + 1] = "1"
-        with open(log, "a") as fh:
-            rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT).returncode
-    return rc == 0, log, time.time() - start
+        rc, more, _ = timed(cmd, log, mode="a")
+        cpu += more
+    return rc == 0, log, time.time() - start, cpu
 
 
 def coverage_file(tdir, name):
@@ -99,19 +138,16 @@ def run(tdir, name, args, timeout, coverage):
     if coverage:
         cmd.append("+verilator+coverage+file+" + str(coverage_file(tdir, name)))
     start = time.time()
-    try:
-        with open(log, "w") as fh:
-            rc = subprocess.run(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
-                                timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        return False, "wall-clock time-out", time.time() - start
+    rc, cpu, expired = timed(cmd, log, timeout)
+    if expired:
+        return False, "wall-clock time-out", time.time() - start, cpu
     text = log.read_text(errors="replace")
     ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     why = ""
     if not ok:
         failed = [l for l in text.splitlines() if "TEST FAILED" in l or "%Error" in l]
         why = failed[0] if failed else "exit %d, no TEST PASSED line" % rc
-    return ok, why, time.time() - start
+    return ok, why, time.time() - start, cpu
 
 
 def main():
@@ -140,47 +176,96 @@ def main():
         print("no tests selected")
         return 1
 
-    # Builds start largest first, and each folder's tests start as soon as
-    # its build is done, so that the top-level build overlaps the unit tests.
-    heavy = ("top", "smoke")
-    dirs.sort(key=lambda d: (d.name not in heavy and d.parent.name not in heavy, d.name))
+    # One pool of JOBS cores serves builds and runs alike. Whole-design builds
+    # start first and take half the cores, and each folder's tests queue as
+    # soon as its build is done, top-level tests ahead of unit tests because
+    # they run longest. A build's first minutes run in one thread, so it is
+    # charged one core less than its -j and the spare core takes other work.
     passed, failed, known_failed, unexpected_pass = [], [], [], []
-    test_pool = concurrent.futures.ThreadPoolExecutor(opts.jobs)
-    test_futs = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 2)) as pool:
-        # The top-level build dominates, so it gets half the cores
-        wide = max(2, opts.jobs // 2)
-        futs = {pool.submit(build, d, wide if d.name == "top" else 2, opts.coverage): d
-                for d in dirs}
-        for fut in concurrent.futures.as_completed(futs):
-            tdir = futs[fut]
-            ok, log, secs = fut.result()
-            print("build %-24s %s %6.1fs" % (tdir.name, "ok" if ok else "FAILED (%s)" % log, secs),
-                  flush=True)
+    cpu = {"build": 0.0, "run": 0.0}
+    ready = []
+    for tdir in dirs:
+        wide = heavy(tdir) and tdir.name != "top_small"
+        jobs = min(opts.jobs, max(2, opts.jobs // 2)) if wide else min(opts.jobs, 2)
+        ready.append(((0, not heavy(tdir), not wide, tdir.name), max(1, jobs - 1),
+                      "build", (tdir, jobs)))
+    ready.sort(key=lambda task: task[0])
+    # The CPU times of the last run order the tests longest first
+    times = BUILD / "times.txt"
+    last = {}
+    if times.is_file():
+        for line in times.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 2:
+                last[fields[0]] = float(fields[1])
+    done = queue.Queue()
+    running, free, order = 0, opts.jobs, 0
+
+    def start(task):
+        _, weight, kind, item = task
+
+        def work():
+            if kind == "build":
+                result = build(item[0], item[1], opts.coverage)
+            else:
+                result = run(item[0], item[1], item[2], opts.timeout, opts.coverage)
+            done.put((weight, kind, item, result))
+        threading.Thread(target=work, daemon=True).start()
+
+    while ready or running:
+        # Start what fits, best first; a build also waits for free memory
+        # unless nothing else runs
+        started = True
+        while started and ready:
+            started = False
+            for task in ready:
+                if task[1] > free and running:
+                    continue
+                if task[2] == "build" and running and mem_available() < BUILD_MEMORY:
+                    continue
+                ready.remove(task)
+                free -= task[1]
+                running += 1
+                start(task)
+                started = True
+                break
+        weight, kind, item, result = done.get()
+        free += weight
+        running -= 1
+        if kind == "build":
+            tdir = item[0]
+            ok, log, secs, used = result
+            cpu["build"] += used
+            print("build %-24s %s %6.1fs %7.1fs cpu" % (
+                tdir.name, "ok" if ok else "FAILED (%s)" % log, secs, used), flush=True)
             for folder, name, args in plan:
                 if folder != tdir:
                     continue
                 if ok:
-                    test_futs[test_pool.submit(run, folder, name, args, opts.timeout,
-                                               opts.coverage)] = name
+                    order += 1
+                    ready.append(((1, not heavy(folder), -last.get(name, 0.0), order), 1, "run",
+                                  (folder, name, args)))
                 else:
                     (known_failed if name in known else failed).append((name, "build failed"))
-
-    for fut in concurrent.futures.as_completed(test_futs):
-        name = test_futs[fut]
-        ok, why, secs = fut.result()
+            ready.sort(key=lambda task: task[0])
+            continue
+        name = item[1]
+        ok, why, secs, used = result
+        cpu["run"] += used
+        last[name] = used
         if ok:
             passed.append(name)
             if name in known:
                 unexpected_pass.append(name)
-            print("PASS %-36s %6.1fs" % (name, secs), flush=True)
+            print("PASS %-36s %6.1fs %7.1fs cpu" % (name, secs, used), flush=True)
         elif name in known:
             known_failed.append((name, why))
             print("KNOWN-FAIL %-30s %s" % (name, known[name]), flush=True)
         else:
             failed.append((name, why))
             print("FAIL %-36s %s" % (name, why), flush=True)
-    test_pool.shutdown()
+
+    times.write_text("".join("%s %.1f\n" % item for item in sorted(last.items())))
 
     # Every test run goes in its folder's list, so that a missing data file
     # of a passing test is found by the coverage report
@@ -197,6 +282,7 @@ def main():
         print("known issue: %s: %s (%s)" % (name, known[name], why))
     for name in unexpected_pass:
         print("listed as known failure but passed: %s" % name)
+    print("cpu: %.1f min in builds, %.1f min in test runs" % (cpu["build"] / 60, cpu["run"] / 60))
     print("%d passed, %d failed" % (len(passed), len(failed)))
     return 1 if failed else 0
 
