@@ -24,11 +24,19 @@ all: ci
 
 # The test command: static checks and proofs side by side, then mutants,
 # then the tests on coverage builds, then the coverage check. The check runs
-# even when a test fails, so the figure is always in the log.
+# even when a test fails, so the figure is always in the log. Each stage
+# prints its wall and CPU seconds.
+STAGE_TIME = TIMEFORMAT="ci stage $(1): %0R s wall, %0U s user, %0S s sys";
+
 ci:
-	$(MAKE) -j 4 lint elab formal
-	$(MAKE) mutants COVERAGE=1
-	$(MAKE) test COVERAGE=1; status=$$?; $(MAKE) coverage && exit $$status
+	@$(call STAGE_TIME,lint elab formal) time $(MAKE) -j $(STATIC_JOBS) lint elab formal
+	@$(call STAGE_TIME,mutants) time $(MAKE) mutants COVERAGE=1
+	@$(call STAGE_TIME,test) time $(MAKE) test COVERAGE=1; status=$$?; \
+	  $(call STAGE_TIME,coverage) time $(MAKE) coverage && exit $$status
+
+# Lint, elaboration and proofs are single-threaded, so they run four at a
+# time even on two cores
+STATIC_JOBS ?= 4
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -36,19 +44,18 @@ ci:
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "verilator lint: $$b build"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(FILELIST) \
-	    --top-module $(TOP) $(PARAMS_$$b) || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "slang lint: $$b build"; \
-	  slang -q --top $(TOP) -f $(FILELIST) $(PARAMS_$$b) \
-	    || exit 1; \
-	done
+lint-verilator-%:
+	@echo "verilator lint: $* build"
+	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(FILELIST) \
+	  --top-module $(TOP) $(PARAMS_$*)
+
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-slang-%:
+	@echo "slang lint: $* build"
+	@slang -q --top $(TOP) -f $(FILELIST) $(PARAMS_$*)
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -408,6 +408,178 @@ later tile, ``+nobudget`` clears the budgets,
 Random CPRL cases keep their tile origins on a 32-sample grid, because of
 the ffmpeg fault of section 6.3, and ``+unaligned`` lifts that rule.
 
+3.1 CI and Regression Lists
+---------------------------
+
+``make ci`` runs the ``tests.list`` of every test folder on coverage builds,
+and ``make regress`` runs the ``regress.list`` of every folder. A test taken
+out of the CI list keeps its name and plusargs in ``make regress``. The
+top-level tests are listed below with the list that holds them and, for a
+test that runs only in regression, the CI test that covers its case. The
+unit lists all run in CI. Tests marked (KF) are in
+``dv/known_failures.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Build
+     - List
+     - Case covered in CI by
+   * - ``regs``, ``reset_first_cycle``, ``reset_mid_s1``, ``refuse``,
+       ``queue_full``, ``status_full``, ``abort_s1``, ``error_response_s1``
+     - 16 coders
+     - CI
+     -
+   * - ``r1_2x2``, ``r1_sweep``, ``r2_back_to_back``, ``r3_in_order``,
+       ``r4_odd_offsets_s2``, ``images``, ``output_stall``
+     - 16 coders
+     - CI
+     -
+   * - ``random_s2``, ``random_s4``, ``multi_tile_s2``, ``model_ffmpeg_s2``,
+       ``model_decoders_s1``, ``constrained_s1`` (KF)
+     - 16 coders
+     - CI
+     -
+   * - ``corner_subbands``, ``corner_carry``, ``corner_roi_planes``
+     - 16 coders
+     - CI
+     -
+   * - ``err_axi_<client>_dec`` for each of the nine AXI clients,
+       ``err_axi_pair``, ``err_abort_front``, ``err_abort_coding``,
+       ``err_out_full``, ``err_coef_overflow``, ``err_budget``,
+       ``err_area``, ``err_refuse_all``, ``err_reset_<stage>`` for each of
+       the five stages, ``err_reset_state``, ``err_queue``
+     - 16 coders
+     - CI
+     -
+   * - ``small_constrained_s1`` (KF), ``small_r4_odd_offsets``,
+       ``small_multi_tile``
+     - 4 coders
+     - CI
+     -
+   * - ``r4_odd_offsets_s1``
+     - 16 coders
+     - Regression
+     - ``small_r4_odd_offsets`` (same seed and DRAM timing),
+       ``r4_odd_offsets_s2``
+   * - ``random_s1``, ``random_s3``
+     - 16 coders
+     - Regression
+     - ``random_s2``, ``random_s4``
+   * - ``multi_tile_s1``
+     - 16 coders
+     - Regression
+     - ``multi_tile_s2``, ``small_multi_tile``
+   * - ``model_ffmpeg_s1``
+     - 16 coders
+     - Regression
+     - ``model_ffmpeg_s2``
+   * - ``err_axi_fetch``
+     - 16 coders
+     - Regression
+     - ``err_axi_fetch_dec`` (fetch client), ``error_response_s1`` (error
+       response and RESUME)
+   * - ``constrained_s2``, ``constrained_s3`` (KF)
+     - 16 coders
+     - Regression
+     - ``constrained_s1`` (KF)
+   * - ``corner_tiny_budget`` (KF)
+     - 16 coders
+     - Regression
+     - ``err_budget`` (first-layer budget below the SOT and SOD bytes)
+   * - ``output_hold`` (KF)
+     - 16 coders
+     - Regression
+     - ``output_stall`` (port B write stalls while the lanes code)
+   * - ``small_constrained_s2`` (KF)
+     - 4 coders
+     - Regression
+     - ``small_constrained_s1`` (KF)
+   * - ``constrained_s4`` .. ``s27``, ``constrained_big_s1``, ``s2``,
+       ``random_style_s1`` .. ``s3``, ``model_style_s1``, ``s2``,
+       ``model_decoders_s2``, ``r1_full``, ``output_hold_s2``
+     - 16 coders
+     - Regression
+     - Longer seed lists of the CI tests above
+   * - ``err_axi_<client>`` for eight clients, ``err_axi_<client>_rand``,
+       ``err_axi_pair_dec``, ``err_abort_rate``, ``err_abort_packet``,
+       ``err_abort_held``, ``err_abort_<stage>_rand``,
+       ``err_reset_<stage>_rand``, ``err_race_*``
+     - 16 coders
+     - Regression
+     - Other clients, stages and DRAM timings of the CI error tests
+   * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
+     - 4 coders
+     - Regression
+     -
+   * - ``mid_constrained_s1`` .. ``s3``, ``mid_r1_sweep``, ``mid_multi_tile``
+     - 8 coders
+     - Regression
+     -
+   * - The sixteen ``smoke_*`` cases
+     - 16 coders, own testbench
+     - Regression
+     - The table below
+
+The smoke testbench (``dv/unit/smoke``) is a second build of the whole
+encoder with an AXI slave of its own, and it left CI with its list. Each of
+its cases is covered by the CI tests below, which run the same features
+through the top-level testbench and the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Smoke case
+     - Feature
+     - CI test
+   * - ``smoke_gray8``
+     - One 8-bit component, one level, 4x4 blocks
+     - ``r1_2x2``
+   * - ``smoke_gray16_l2``
+     - One component, two levels
+     - ``r4_odd_offsets_s2``, ``random_s4``
+   * - ``smoke_rct16``
+     - Three components with RCT
+     - ``images``, ``output_stall``
+   * - ``smoke_gray12_l3``
+     - 12-bit samples, three levels, 8x8 blocks
+     - ``r3_in_order``, ``random_s4``, the single-tile jobs of the
+       ``err_*`` tests
+   * - ``smoke_odd_origin``
+     - Image origin at (3, 5)
+     - ``r4_odd_offsets_s2``, ``random_s2``
+   * - ``smoke_one_sample``
+     - A 1x1 image
+     - ``r1_sweep``
+   * - ``smoke_signed16``
+     - 16-bit signed samples
+     - ``corner_subbands``
+   * - ``smoke_rct12_l5``
+     - Three components with RCT, five levels, 32x32 blocks
+     - ``random_s2``, ``reset_mid_s1``
+   * - ``smoke_four_comps``
+     - Four components, MCT on the first three
+     - ``random_s2``
+   * - ``smoke_style_all``
+     - Every code-block style flag
+     - ``err_area`` (style 0x3F)
+   * - ``smoke_bypass``
+     - Bypass
+     - ``err_area`` (styles 0x25 and 0x3F)
+   * - ``smoke_tiles_2x2``
+     - Several tiles of one image
+     - ``multi_tile_s2``, ``random_s2``
+   * - ``smoke_tiles_rct``
+     - Several tiles with RCT
+     - ``multi_tile_s2``
+   * - ``smoke_stall_rct16``, ``smoke_stall_tiles_2x2``
+     - Random AXI stalls
+     - ``r2_back_to_back``, ``r4_odd_offsets_s2``
+   * - ``smoke_block64``
+     - 64x64 blocks
+     - ``random_s4``, ``model_ffmpeg_s2``
+
 4. Cover Points
 ===============
 

@@ -282,6 +282,10 @@ def run_one(row):
                           cwd=copy, capture_output=True, text=True)
     (WORK / (row["id"] + ".log")).write_text(proc.stdout + proc.stderr)
     output = proc.stdout.splitlines()
+    for line in output:
+        match = re.match(r"cpu: ([\d.]+) min in builds, ([\d.]+) min in test runs", line)
+        if match:
+            row["cpu"] = 60 * (float(match.group(1)) + float(match.group(2)))
     fails = [line for line in output if line.startswith("FAIL ")]
     if any(line.startswith("build ") and "FAILED" in line for line in output):
         return "no build"
@@ -299,12 +303,21 @@ def run_one(row):
 def run(only, jobs):
     rows = read_table()
     chosen = [r for r in rows if not only or r["id"] in only]
+    # A mutant run against a whole test folder takes longest, so those start
+    # first, largest folder first, and the single tests fill in beside them.
+    def size(row):
+        folder = ROOT / "dv" / "unit" / row["test"] / "tests.list"
+        return -len(folder.read_text().splitlines()) if folder.is_file() else 0
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        futures = {pool.submit(run_one, row): row for row in chosen}
+        futures = {pool.submit(run_one, row): row for row in sorted(chosen, key=size)}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             row["result"] = future.result()
-            print("%s %-10s %-24s %s" % (row["id"], row["unit"], row["test"], row["result"]), flush=True)
+            print("%s %-10s %-24s %-10s %7.1fs cpu" % (row["id"], row["unit"], row["test"], row["result"],
+                                                     row.get("cpu", 0.0)), flush=True)
+    print("cpu: %.1f min in %d mutants" % (sum(r.get("cpu", 0.0) for r in chosen) / 60, len(chosen)))
+    for row in rows:
+        row.pop("cpu", None)
     write_table(rows)
 
     # A time-out is no kill, so it fails the run like a survivor.

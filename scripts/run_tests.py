@@ -100,7 +100,7 @@ def build(tdir, jobs, coverage):
     extra = []
     shutil.rmtree(out / "coverage", ignore_errors=True)
     if coverage:
-        extra = COVERAGE_FLAGS
+        extra = COVERAGE_FLAGS + (["dv/coverage_top.vlt"] if heavy(tdir) else [])
         (out / "coverage").mkdir()
     flags_file = tdir / "verilator.flags"
     if flags_file.exists():
