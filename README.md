@@ -66,7 +66,9 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 ## Running
 
 The test command is `make ci`, which runs lint, elaboration, the proofs, the
-mutants, the tests on coverage builds and the coverage check. `.ci/run`
+mutants, the tests on coverage builds and the coverage check, and prints the
+wall and CPU seconds of each stage. `JOBS` sets the cores it uses (all of
+them by default). `.ci/run`
 installs the packages it needs (ffmpeg, OpenJPEG's tools, NumPy and
 ccache, which serves the C++ objects of the mutant copies and the test
 builds) and calls it.
@@ -75,12 +77,12 @@ builds) and calls it.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, the small build (4 coders, 16x16 blocks, one level) and a middle build (8 coders, 32x32 blocks, three levels) |
 | `make elab` | Yosys with read_slang elaborates the three builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | builds and runs every self-checking test of `dv/unit/*/tests.list` and `dv/top/tests.list`; `make test T=dwt` runs one folder or test; `COVERAGE=1` builds with line and user coverage |
+| `make test` | builds and runs every self-checking test of `dv/unit/*/tests.list`, `dv/top/tests.list` and `dv/top/top_small/tests.list`, builds and runs side by side on `JOBS` cores; `make test T=dwt` runs one folder or test; `COVERAGE=1` builds with line and user coverage |
 | `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, prints line and branch coverage of the RTL by unit and the cover points, and fails under 90% or on a missed cover point bin unless `dv/known_failures.list` names it |
 | `make formal` | SymbiYosys proofs of `dv/formal/*.sby` |
-| `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test |
+| `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test, up to four at a time and never more than `JOBS` |
 | `make perf` | the target-tile figures (lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks) and back-to-back 64x64 tiles, lossless and 9/7 (outside CI) |
-| `make regress` | longer top-level seed lists and the middle build (outside CI) |
+| `make regress` | the `regress.list` of every folder: longer top-level seed lists, top-level tests whose cases a CI test covers, the smoke cases and the middle build (outside CI) |
 | `make synth` | Yosys and OpenSTA per unit with sub-unit sizes, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
 | `make pnr` | one unit through the OpenROAD flow (outside CI; not yet routed) |
 
