@@ -29,14 +29,15 @@ all: ci
 STAGE_TIME = TIMEFORMAT="ci stage $(1): %0R s wall, %0U s user, %0S s sys";
 
 ci:
-	@$(call STAGE_TIME,lint elab formal) time $(MAKE) -j $(STATIC_JOBS) lint elab formal
+	@$(call STAGE_TIME,lint elab formal) time $(MAKE) -j $(STATIC_JOBS) formal elab lint
 	@$(call STAGE_TIME,mutants) time $(MAKE) mutants COVERAGE=1
 	@$(call STAGE_TIME,test) time $(MAKE) test COVERAGE=1; status=$$?; \
 	  $(call STAGE_TIME,coverage) time $(MAKE) coverage && exit $$status
 
-# Lint, elaboration and proofs are single-threaded, so they run four at a
-# time even on two cores
-STATIC_JOBS ?= 4
+# The longest proofs and the default build's elaboration start first. The
+# three elaborations together peak near 8 GB, so no more run at once than
+# there are cores.
+STATIC_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
 
 # -----------------------------------------------------------------------------
 # Lint

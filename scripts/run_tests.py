@@ -26,7 +26,7 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 # Whole-design testbenches, and the free memory a build needs to start beside other work
 HEAVY = ("top", "smoke")
-BUILD_MEMORY = 4 << 30
+BUILD_MEMORY = 3 << 30
 
 
 def test_dirs(list_name):
