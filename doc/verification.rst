@@ -1015,8 +1015,9 @@ alone (451 s against 77 s for 18 tests) and wrote 80 MB of data.
 --------------
 
 The files below are left out of the instrumented builds by
-``dv/coverage.vlt``. The report also drops any file outside ``rtl/`` or
-inside ``rtl/chk``. No line of the design itself is excluded.
+``dv/coverage.vlt``, and the lane files also by ``dv/coverage_top.vlt`` in
+the top-level builds. The report also drops any file outside ``rtl/`` or
+inside ``rtl/chk``. No line of the design is excluded from every build.
 
 .. list-table::
    :header-rows: 1
@@ -1030,6 +1031,12 @@ inside ``rtl/chk``. No line of the design itself is excluded.
        its test.
    * - The simulator's standard package
      - Not project code
+   * - ``hd_bpc*``, ``hd_mq*``, ``hd_rdhull`` and ``hd_lane*`` in the
+       top-level builds only (``dv/coverage_top.vlt``)
+     - The sixteen lanes multiply their counters by sixteen, and the unit
+       tests of ``bpc``, ``mq``, ``rdhull``, ``lane`` and ``lane_tb`` reach
+       every line and branch that the top-level tests reach in them. The
+       files keep their coverage from those unit tests.
 
 7.3 Results
 -----------

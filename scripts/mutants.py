@@ -251,7 +251,6 @@ def draw(count, control):
 
 
 def run_one(row):
-    # The copy keeps its build folder, so an unchanged mutant is not compiled again.
     copy = WORK / row["id"]
     for name in COPIED:
         if (copy / name).exists():
@@ -281,6 +280,9 @@ def run_one(row):
                            "--timeout", str(TEST_TIMEOUT)] + (["--coverage"] if COVERAGE else []),
                           cwd=copy, capture_output=True, text=True)
     (WORK / (row["id"] + ".log")).write_text(proc.stdout + proc.stderr)
+    # Thirty copies with their builds fill a small disk, and ccache serves a
+    # rerun, so only the log is kept.
+    shutil.rmtree(copy, ignore_errors=True)
     output = proc.stdout.splitlines()
     for line in output:
         match = re.match(r"cpu: ([\d.]+) min in builds, ([\d.]+) min in test runs", line)
