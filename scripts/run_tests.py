@@ -186,8 +186,10 @@ def main():
     ready = []
     for tdir in dirs:
         wide = heavy(tdir) and tdir.name != "top_small"
-        jobs = min(opts.jobs, max(2, opts.jobs // 2)) if wide else min(opts.jobs, 2)
-        ready.append(((0, not heavy(tdir), not wide, tdir.name), max(1, jobs - 1),
+        # Verilator groups the C++ files into one file per build job, so unit
+        # builds keep -j 2 even on one core, to match the mutant builds in ccache
+        jobs = max(2, opts.jobs // 2) if wide else 2
+        ready.append(((0, not heavy(tdir), not wide, tdir.name), max(1, min(jobs, opts.jobs) - 1),
                       "build", (tdir, jobs)))
     ready.sort(key=lambda task: task[0])
     # The CPU times of the last run order the tests longest first
