@@ -133,15 +133,32 @@ yet.
   one's lane, rate and packet changes (implementation notes, sections 4.4
   and 4.6). Hold slack before placement is negative in several units
   (down to -0.93 ns) and is left to hold repair after placement.
-* ``.ci/run`` does not fit in 50 minutes on two cores. From a clean clone
-  limited to six cores (``taskset``, ``JOBS=6``) it took 38 minutes and 171
-  CPU-minutes, so two cores need at least about 86 minutes. Limited to two
-  cores (``JOBS=2``) it spent 10 minutes on lint, elaboration and proofs
-  and 16 on the mutants. Its test phase builds the folders one at a time,
-  largest first, and was stopped after 12 minutes with its first build
-  (``smoke``) not finished.
-  Most of the time is Verilator builds of the two top-level testbenches and
-  ``smoke``, which coverage instrumentation makes about a third longer.
+* ``make ci`` is not shown to fit in 50 minutes on two cores. It was run
+  twice from a clean clone limited to two cores of a machine shared with
+  other jobs at a load of about 20 (``JOBS=2 taskset -c 0,1 make ci``), and
+  it prints the wall and CPU seconds of each stage. Lint, elaboration and
+  the proofs took 20.4 and 20.8 CPU-minutes (``ci stage lint elab formal``),
+  or about 10 minutes of wall time on two free cores, but 21 and 36 minutes
+  of measured wall time because other jobs shared the two cores. The first
+  run stopped in the mutant stage on a full disk, after the mutant run
+  against the whole ``t2`` folder had taken 10 CPU-minutes and the one
+  against the whole ``ctrl`` folder 4.4. The second was stopped in the
+  mutant stage for lack of time. No two-core figure exists for the test
+  stage. The last eight-core run of the previous lists took 173 CPU-minutes.
+  The CI lists now leave out the ``smoke`` build (a second whole-design
+  build of about 20 minutes on two cores) and about 23 CPU-minutes of
+  top-level runs, but the bound checkers make the top-level builds larger
+  (586 CPU-seconds for the small build with coverage), and the 16-coder
+  build with coverage, the unit runs (about 31 CPU-minutes) and the mutants
+  remain. The lane cannot be verilated as a hierarchical block, because
+  Verilator 5.052 refuses interface ports at a block boundary and the
+  sixteen lanes differ in ``LANE_ID``. On the assembled-lane testbench
+  ``OPT_FAST=-O1`` cut the build by 18% and slowed the runs by 17%, and
+  ``--output-split 100000`` made the build 12% slower, so neither was kept.
+  Unit builds without C++ file grouping (``--output-groups 0``) gave the
+  seven ``ctrl`` mutants and the following test build the same CPU time as
+  the default grouping (7.5 against 7.3 and 0.4 against 0.4 CPU-minutes), so
+  the default was kept.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.

@@ -522,6 +522,12 @@ unit lists all run in CI. Tests marked (KF) are in
      - Regression
      - The table below
 
+The top-level builds include the bound checkers of ``rtl/hd_chk.f``. In a
+non-coverage build of the 16-coder testbench every test of its CI list
+failed on the lane writer's ``a_outstanding`` check at the first clock
+edge, before reset, so those tests are listed in
+``dv/known_failures.list`` until the testbench starts in reset.
+
 The smoke testbench (``dv/unit/smoke``) is a second build of the whole
 encoder with an AXI slave of its own, and it left CI with its list. Each of
 its cases is covered by the CI tests below, which run the same features
@@ -1046,7 +1052,9 @@ revision (six cores, ``JOBS=6``), in which ``make test COVERAGE=1`` ran the
 whole CI test list and ``make coverage`` merged the 308 data files of the
 passing tests. The ten known failures wrote no data and are not counted.
 The ``top_mid`` folder, ``make regress`` and ``make perf`` were not run with
-coverage.
+coverage. The CI lists, the checkers of the top-level builds and the lane
+exclusion of section 7.2 came later, and ``make coverage`` has not been run
+on them.
 
 .. list-table::
    :header-rows: 1
