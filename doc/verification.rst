@@ -474,6 +474,184 @@ later tile, ``+nobudget`` clears the budgets,
 Random CPRL cases keep their tile origins on a 32-sample grid, because of
 the ffmpeg fault of section 6.3, and ``+unaligned`` lifts that rule.
 
+3.1 CI and Regression Lists
+---------------------------
+
+``make ci`` runs the ``tests.list`` of every test folder on coverage builds,
+and ``make regress`` runs the ``regress.list`` of every folder. A test taken
+out of the CI list keeps its name and plusargs in ``make regress``. The
+top-level tests are listed below with the list that holds them and, for a
+test that runs only in regression, the CI test that covers its case. The
+unit lists all run in CI. Tests marked (KF) are in
+``dv/known_failures.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Build
+     - List
+     - Case covered in CI by
+   * - ``regs``, ``reset_first_cycle``, ``reset_mid_s1``, ``refuse``,
+       ``queue_full``, ``status_full``, ``abort_s1``, ``error_response_s1``
+     - 16 coders
+     - CI
+     -
+   * - ``r1_2x2``, ``r1_sweep``, ``r2_back_to_back``, ``r3_in_order``,
+       ``r4_odd_offsets_s2``, ``images``, ``output_stall``
+     - 16 coders
+     - CI
+     -
+   * - ``random_s2``, ``random_s4``, ``multi_tile_s2``, ``model_ffmpeg_s2``,
+       ``model_decoders_s1``, ``constrained_s1`` (KF)
+     - 16 coders
+     - CI
+     -
+   * - ``corner_subbands``, ``corner_carry``, ``corner_roi_planes``
+     - 16 coders
+     - CI
+     -
+   * - ``err_axi_<client>_dec`` for each of the nine AXI clients,
+       ``err_axi_pair``, ``err_abort_front``, ``err_abort_coding``,
+       ``err_out_full``, ``err_coef_overflow``, ``err_budget``,
+       ``err_area``, ``err_refuse_all``, ``err_reset_<stage>`` for each of
+       the five stages, ``err_reset_state``, ``err_queue``
+     - 16 coders
+     - CI
+     -
+   * - ``small_constrained_s1`` (KF), ``small_r4_odd_offsets``,
+       ``small_multi_tile``
+     - 4 coders
+     - CI
+     -
+   * - ``r4_odd_offsets_s1``
+     - 16 coders
+     - Regression
+     - ``small_r4_odd_offsets`` (same seed and DRAM timing),
+       ``r4_odd_offsets_s2``
+   * - ``random_s1``, ``random_s3``
+     - 16 coders
+     - Regression
+     - ``random_s2``, ``random_s4``
+   * - ``multi_tile_s1``
+     - 16 coders
+     - Regression
+     - ``multi_tile_s2``, ``small_multi_tile``
+   * - ``model_ffmpeg_s1``
+     - 16 coders
+     - Regression
+     - ``model_ffmpeg_s2``
+   * - ``err_axi_fetch``
+     - 16 coders
+     - Regression
+     - ``err_axi_fetch_dec`` (fetch client), ``error_response_s1`` (error
+       response and RESUME)
+   * - ``constrained_s2``, ``constrained_s3`` (KF)
+     - 16 coders
+     - Regression
+     - ``constrained_s1`` (KF)
+   * - ``corner_tiny_budget`` (KF)
+     - 16 coders
+     - Regression
+     - ``err_budget`` (first-layer budget below the SOT and SOD bytes)
+   * - ``output_hold`` (KF)
+     - 16 coders
+     - Regression
+     - ``output_stall`` (port B write stalls while the lanes code)
+   * - ``small_constrained_s2`` (KF)
+     - 4 coders
+     - Regression
+     - ``small_constrained_s1`` (KF)
+   * - ``constrained_s4`` .. ``s27``, ``constrained_big_s1``, ``s2``,
+       ``random_style_s1`` .. ``s3``, ``model_style_s1``, ``s2``,
+       ``model_decoders_s2``, ``r1_full``, ``output_hold_s2``
+     - 16 coders
+     - Regression
+     - Longer seed lists of the CI tests above
+   * - ``err_axi_<client>`` for eight clients, ``err_axi_<client>_rand``,
+       ``err_axi_pair_dec``, ``err_abort_rate``, ``err_abort_packet``,
+       ``err_abort_held``, ``err_abort_<stage>_rand``,
+       ``err_reset_<stage>_rand``, ``err_race_*``
+     - 16 coders
+     - Regression
+     - Other clients, stages and DRAM timings of the CI error tests
+   * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
+     - 4 coders
+     - Regression
+     -
+   * - ``mid_constrained_s1`` .. ``s3``, ``mid_r1_sweep``, ``mid_multi_tile``
+     - 8 coders
+     - Regression
+     -
+   * - The sixteen ``smoke_*`` cases
+     - 16 coders, own testbench
+     - Regression
+     - The table below
+
+The top-level builds include the bound checkers of ``rtl/hd_chk.f``. In a
+non-coverage build of the 16-coder testbench every test of its CI list
+failed on the lane writer's ``a_outstanding`` check at the first clock
+edge, before reset, so those tests are listed in
+``dv/known_failures.list`` until the testbench starts in reset.
+
+The smoke testbench (``dv/unit/smoke``) is a second build of the whole
+encoder with an AXI slave of its own, and it left CI with its list. Each of
+its cases is covered by the CI tests below, which run the same features
+through the top-level testbench and the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Smoke case
+     - Feature
+     - CI test
+   * - ``smoke_gray8``
+     - One 8-bit component, one level, 4x4 blocks
+     - ``r1_2x2``
+   * - ``smoke_gray16_l2``
+     - One component, two levels
+     - ``r4_odd_offsets_s2``, ``random_s4``
+   * - ``smoke_rct16``
+     - Three components with RCT
+     - ``images``, ``output_stall``
+   * - ``smoke_gray12_l3``
+     - 12-bit samples, three levels, 8x8 blocks
+     - ``r3_in_order``, ``random_s4``, the single-tile jobs of the
+       ``err_*`` tests
+   * - ``smoke_odd_origin``
+     - Image origin at (3, 5)
+     - ``r4_odd_offsets_s2``, ``random_s2``
+   * - ``smoke_one_sample``
+     - A 1x1 image
+     - ``r1_sweep``
+   * - ``smoke_signed16``
+     - 16-bit signed samples
+     - ``corner_subbands``
+   * - ``smoke_rct12_l5``
+     - Three components with RCT, five levels, 32x32 blocks
+     - ``random_s2``, ``reset_mid_s1``
+   * - ``smoke_four_comps``
+     - Four components, MCT on the first three
+     - ``random_s2``
+   * - ``smoke_style_all``
+     - Every code-block style flag
+     - ``err_area`` (style 0x3F)
+   * - ``smoke_bypass``
+     - Bypass
+     - ``err_area`` (styles 0x25 and 0x3F)
+   * - ``smoke_tiles_2x2``
+     - Several tiles of one image
+     - ``multi_tile_s2``, ``random_s2``
+   * - ``smoke_tiles_rct``
+     - Several tiles with RCT
+     - ``multi_tile_s2``
+   * - ``smoke_stall_rct16``, ``smoke_stall_tiles_2x2``
+     - Random AXI stalls
+     - ``r2_back_to_back``, ``r4_odd_offsets_s2``
+   * - ``smoke_block64``
+     - 64x64 blocks
+     - ``random_s4``, ``model_ffmpeg_s2``
+
 4. Cover Points
 ===============
 
@@ -1001,8 +1179,9 @@ alone (451 s against 77 s for 18 tests) and wrote 80 MB of data.
 --------------
 
 The files below are left out of the instrumented builds by
-``dv/coverage.vlt``. The report also drops any file outside ``rtl/`` or
-inside ``rtl/chk``. No line of the design itself is excluded.
+``dv/coverage.vlt``, and the lane files also by ``dv/coverage_top.vlt`` in
+the top-level builds. The report also drops any file outside ``rtl/`` or
+inside ``rtl/chk``. No line of the design is excluded from every build.
 
 .. list-table::
    :header-rows: 1
@@ -1016,6 +1195,12 @@ inside ``rtl/chk``. No line of the design itself is excluded.
        its test.
    * - The simulator's standard package
      - Not project code
+   * - ``hd_bpc*``, ``hd_mq*``, ``hd_rdhull`` and ``hd_lane*`` in the
+       top-level builds only (``dv/coverage_top.vlt``)
+     - The sixteen lanes multiply their counters by sixteen, and the unit
+       tests of ``bpc``, ``mq``, ``rdhull``, ``lane`` and ``lane_tb`` reach
+       every line and branch that the top-level tests reach in them. The
+       files keep their coverage from those unit tests.
 
 7.3 Results
 -----------
@@ -1025,7 +1210,9 @@ revision (six cores, ``JOBS=6``), in which ``make test COVERAGE=1`` ran the
 whole CI test list and ``make coverage`` merged the 308 data files of the
 passing tests. The ten known failures wrote no data and are not counted.
 The ``top_mid`` folder, ``make regress`` and ``make perf`` were not run with
-coverage.
+coverage. The CI lists, the checkers of the top-level builds and the lane
+exclusion of section 7.2 came later, and ``make coverage`` has not been run
+on them.
 
 .. list-table::
    :header-rows: 1
