@@ -19,6 +19,10 @@ interface hd_tb_apb_if (
   logic        pslverr;
   logic        irq;
 
+  // Reset is asserted from time zero, because the bound checkers are held off
+  // only by rst_n and would otherwise see the random power-up state.
+  initial rst_n = 1'b0;
+
   clocking cb @(posedge clk);
     default input #1step output #0;
     output rst_n;
