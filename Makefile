@@ -24,11 +24,20 @@ all: ci
 
 # The test command: static checks and proofs side by side, then mutants,
 # then the tests on coverage builds, then the coverage check. The check runs
-# even when a test fails, so the figure is always in the log.
+# even when a test fails, so the figure is always in the log. Each stage
+# prints its wall and CPU seconds.
+STAGE_TIME = TIMEFORMAT="ci stage $(1): %0R s wall, %0U s user, %0S s sys";
+
 ci:
-	$(MAKE) -j 4 lint elab formal
-	$(MAKE) mutants COVERAGE=1
-	$(MAKE) test COVERAGE=1; status=$$?; $(MAKE) coverage && exit $$status
+	@$(call STAGE_TIME,lint elab formal) time $(MAKE) -j $(STATIC_JOBS) formal elab lint
+	@$(call STAGE_TIME,mutants) time $(MAKE) mutants COVERAGE=1
+	@$(call STAGE_TIME,test) time $(MAKE) test COVERAGE=1; status=$$?; \
+	  $(call STAGE_TIME,coverage) time $(MAKE) coverage && exit $$status
+
+# The longest proofs and the default build's elaboration start first. The
+# three elaborations together peak near 8 GB, so no more run at once than
+# there are cores.
+STATIC_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -36,19 +45,18 @@ ci:
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "verilator lint: $$b build"; \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(FILELIST) \
-	    --top-module $(TOP) $(PARAMS_$$b) || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "slang lint: $$b build"; \
-	  slang -q --top $(TOP) -f $(FILELIST) $(PARAMS_$$b) \
-	    || exit 1; \
-	done
+lint-verilator-%:
+	@echo "verilator lint: $* build"
+	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(FILELIST) \
+	  --top-module $(TOP) $(PARAMS_$*)
+
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-slang-%:
+	@echo "slang lint: $* build"
+	@slang -q --top $(TOP) -f $(FILELIST) $(PARAMS_$*)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -69,8 +77,8 @@ coverage:
 	python3 scripts/coverage.py --build $(TEST_BUILD)
 
 # Target-tile throughput and MQ busy figures (outside CI): lossless with one
-# layer, 9/7 with sixteen budgeted layers, 9/7 with 32x32 blocks, and the
-# period of back-to-back 64x64 tiles, lossless and 9/7
+# layer and 9/7 with sixteen budgeted layers, each with 64x64 and 32x32
+# blocks, and the period of back-to-back 64x64 tiles, lossless and 9/7
 perf:
 	python3 scripts/run_tests.py --list perf.list --jobs $(JOBS) --timeout 7200 --build $(TEST_BUILD)
 	@grep -h "PERF " $(TEST_BUILD)/top/perf_*.log

@@ -28,12 +28,6 @@ as known issues instead of failures. Each is given with its reason.
        exactly. Case 17 (ROI with bypass, style 0x05) is confirmed by
        neither decoder: ffmpeg refuses it and OpenJPEG differs in the two
        components with bypass.
-   * - ``constrained_s1``, ``small_constrained_s1``
-     - Both decoders differ from the source of the budgeted 5/3 image
-       ``c1_0`` (256 against 0 at its first sample), whose codestream
-       matches the model byte for byte. Whether the scoreboard should expect
-       a bit-exact decode of this image, whose single budgeted layer is
-       impossible in some tiles, is not settled.
    * - ``constrained_s2``, ``small_constrained_s2``
      - The first tile (RPCL, 9/7 with ICT, one budgeted layer, three
        components of 16 bits) gets no status entry within its job limit
@@ -41,16 +35,39 @@ as known issues instead of failures. Each is given with its reason.
        since fill trials code one packet each. Whether the rate stage is
        still too slow for this tile or stops is not known.
    * - ``constrained_s3``
-     - Both decoders differ from the source of the budgeted image ``c3_1``
-       (30,314 against 30,310 at its first sample), and layer 0 of tile
-       ``c3_0.t0`` reaches 182 of its 191-byte budget (95.3%) with close
-       budget pairs, which may be the specification's first exception. Not
-       yet diagnosed.
+     - The first tile (``c3_0.t0``, 9/7, ten budgeted layers in close
+       pairs) needs about 560,000 clocks and gives no status within the
+       runner's 900 s wall-clock limit on a loaded machine. Run with a CPU
+       limit of 2,400 s, it matches the model byte for byte. Its layer 0
+       reaches 182 of 191 bytes (95.3%), which is the specification's case
+       of a later budget that leaves too little room (effective budget 182
+       bytes), so it is excused.
    * - ``random_style_s2`` (``make regress``)
      - Component 1 (12-bit unsigned, style 0x17) of the first tile codes
-       one more bit-plane than the model (zero bit-plane code 0xFF against
-       0xEF in packet l0 r0 c1 p0). Seen before the rate stage was rebuilt
-       and not run again.
+       one more bit-plane than the model: byte 133, the first header byte
+       of packet l0 r0 c1 p0, is 0xFF against 0xEF, and its tile-part is
+       1,629 bytes long against the model's 822.
+   * - ``constrained_s10`` (``make regress``)
+     - In tile ``c10_0.t0`` (1 x 6 samples, three 1-bit components, LRCP,
+       budgets of 33, 38 and 72 bytes) the first two layers are impossible
+       in both, and the third holds other contributions than the model's.
+       Byte 202, the first byte of packet l2 r1 c2 p0, is 0x00 against
+       0x92. The encoder specification does not say which threshold an
+       impossible layer leaves for the next layer's bisection.
+   * - ``constrained_s17`` (``make regress``)
+     - Tile ``c17_0.t0`` is one sample wide at an odd x, with two 15-bit
+       9/7 components. Byte 132, the first header byte of packet l0 r1 c0
+       p0, is 0xF0 against 0xEB, and the tile is 510 bytes against 478.
+   * - ``constrained_s26`` (``make regress``)
+     - Component 2 of tile ``c26_0.t0`` (RCT, 7-bit signed, reset and
+       terminate-all) codes far more bit-planes than the model. Byte 3005,
+       the first byte of packet l0 r0 c2 p0, is 0xE0 against 0xE7, and its
+       tile-part is 11,320 bytes against 1,807.
+   * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``,
+       ``s16``, ``s18`` to ``s24``, ``small_constrained_s3`` to ``s5``
+       (``make regress``)
+     - Each stops at the 120 s CPU limit of its line on a loaded machine.
+       Every tile that completed before it matched the model.
    * - ``perf_small_lossy`` (``make perf``)
      - Back-to-back 64 x 64 9/7 tiles with sixteen budgeted layers gave no
        status within 2,000,000 cycles before the rate stage was rebuilt.
@@ -107,45 +124,74 @@ yet.
 3. Targets Not Met or Not Measured
 ==================================
 
-* MQ busy during block coding on the lossless target tiles is 74.3%
-  against 75% (``make perf``, ``perf_lossless``, on this revision's lane
-  and rate stage), the best of two attempts. Lanes held a block in 80.4% of
-  the block-coding time and took a pair in 92.4% of the clocks in which they
-  held one, so the front stage's tile period caps the figure near 77.6%.
-* Tile period on the lossless target tiles is 0.875 cycles a sample
-  (``make perf``, ``perf_lossless``). The 9/7 case with sixteen budgeted
-  layers (``perf_lossy``), the 32 x 32 block case (``perf_cb32``) and the
-  rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were not
-  measured on this revision.
-* Back-to-back 64 x 64 three-component lossless tiles run at 1.754 cycles a
-  sample (21,559 clocks a tile, ``make perf``, ``perf_small``), with MQ busy
-  at 37.5%. The cause is not identified. The 9/7 twin ``perf_small_lossy``
-  gave no status within 2,000,000 cycles on the revision before the rate
-  stage was rebuilt and was not run again.
+* MQ busy during block coding on the lossless target tiles with 64 x 64
+  blocks is 74.4% against 75% (``make perf``, ``perf_lossless``). Lanes held
+  a block in 80.5% of the block-coding time and took a pair in 92.4% of the
+  clocks in which they held one. With 32 x 32 blocks the figure is 82.4%
+  (``perf_cb32_lossless``).
+* The 9/7 target tiles with sixteen budgeted layers and 64 x 64 blocks
+  (``perf_lossy``) miss the tile period. No tile had completed when the run
+  was stopped at 5,250,000 clocks, against a target period of 216,269 clocks
+  a tile. The lossless twin ends its coding stage near clock 256,000 and
+  completes its first tile at 351,035, so most of this time lies in the
+  rate or packet stage, which the run did not report before it was stopped.
+  The job limit had not been reached, so the run is not counted as a hang.
+* The 9/7 target tiles with sixteen budgeted layers and 32 x 32 blocks
+  (``perf_cb32``) were not measured. The run was stopped after 31 minutes
+  while the reference model was still predicting its tiles. The rate
+  stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were not
+  measured either.
+* Back-to-back 64 x 64 three-component lossless tiles run at 1.671 cycles
+  a sample (20,538 clocks a tile, ``make perf``, ``perf_small``), with MQ
+  busy at 39.5%. The packet stage takes 19,094 clocks a tile (1.55 a sample)
+  and waits at most about 3,000 clocks between tiles, so it sets the period.
+  The 9/7 twin ``perf_small_lossy`` had completed no tile when it was
+  stopped at 2,000,000 clocks.
 * The lane synthesizes to 78,690 cells and 9,114 flops against a budget of
-  60,000 cells (``syn/synth.sh lane``), the best of two attempts (175,000
-  before the first and 102,431 before the second). The pass engines' sample
-  windows and bank crossbars (33,504 cells), the bank decoders and summary
-  scan (18,323), the MQ pass-length entries (6,147) and the writer's beat
-  buffer (3,818) remain.
-* The default build is about 2.39 million cells against 1.3 million
-  (``make synth`` on the revision before the lane, rate and packet changes
-  of this one). ``hd_rate`` (217,910 cells) and ``hd_t2`` (207,548) are
-  dominated by their header coders and precinct geometry.
-* Every unit meets 64 MHz at the slow corner before placement, but the whole
-  encoder was timed from unit timing models on the revision before this
-  one's lane, rate and packet changes (implementation notes, sections 4.4
-  and 4.6). Hold slack before placement is negative in several units
-  (down to -0.93 ns) and is left to hold repair after placement.
-* ``.ci/run`` does not fit in 50 minutes on two cores. From a clean clone
-  limited to six cores (``taskset``, ``JOBS=6``) it took 38 minutes and 171
-  CPU-minutes, so two cores need at least about 86 minutes. Limited to two
-  cores (``JOBS=2``) it spent 10 minutes on lint, elaboration and proofs
-  and 16 on the mutants. Its test phase builds the folders one at a time,
-  largest first, and was stopped after 12 minutes with its first build
-  (``smoke``) not finished.
-  Most of the time is Verilator builds of the two top-level testbenches and
-  ``smoke``, which coverage instrumentation makes about a third longer.
+  60,000 cells (``make synth`` on commit 375fdc6), the best of two attempts
+  (175,000 before the first and 102,431 before the second). The pass
+  engines' sample windows and bank crossbars (33,504 cells), the bank
+  decoders and summary scan (18,323), the MQ pass-length entries (6,147)
+  and the writer's beat buffer (3,818) remain.
+* The default build is 2,028,739 cells against 1.3 million (``make synth``
+  on commit 375fdc6). Sixteen lanes hold 1,259,040 of them, and ``hd_rate``
+  (217,910 cells) and ``hd_t2`` (200,277) are dominated by their header
+  coders and precinct geometry. Single-unit runs after this revision's
+  changes give 219,855 cells for ``hd_rate`` and 207,548 for ``hd_t2``
+  (Hoddesdon-J2K Implementation, section 4.6).
+* Every unit meets 64 MHz at the slow corner before placement, and so do
+  the inter-unit paths of the whole encoder, timed from unit timing models
+  (``make synth`` on commit 375fdc6, Hoddesdon-J2K Implementation, section
+  4). The margins of ``hd_rate`` (0.32 ns) and ``hd_t2`` (0.53 ns) hold no
+  placed wires. Hold slack before placement is negative in every unit but
+  ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
+  after placement.
+* ``make ci`` is not shown to fit in 50 minutes on two cores. It was run
+  twice from a clean clone limited to two cores of a machine shared with
+  other jobs at a load of about 20 (``JOBS=2 taskset -c 0,1 make ci``), and
+  it prints the wall and CPU seconds of each stage. Lint, elaboration and
+  the proofs took 20.4 and 20.8 CPU-minutes (``ci stage lint elab formal``),
+  or about 10 minutes of wall time on two free cores, but 21 and 36 minutes
+  of measured wall time because other jobs shared the two cores. The first
+  run stopped in the mutant stage on a full disk, after the mutant run
+  against the whole ``t2`` folder had taken 10 CPU-minutes and the one
+  against the whole ``ctrl`` folder 4.4. The second was stopped in the
+  mutant stage for lack of time. No two-core figure exists for the test
+  stage. The last eight-core run of the previous lists took 173 CPU-minutes.
+  The CI lists now leave out the ``smoke`` build (a second whole-design
+  build of about 20 minutes on two cores) and about 23 CPU-minutes of
+  top-level runs, but the bound checkers make the top-level builds larger
+  (586 CPU-seconds for the small build with coverage), and the 16-coder
+  build with coverage, the unit runs (about 31 CPU-minutes) and the mutants
+  remain. The lane cannot be verilated as a hierarchical block, because
+  Verilator 5.052 refuses interface ports at a block boundary and the
+  sixteen lanes differ in ``LANE_ID``. On the assembled-lane testbench
+  ``OPT_FAST=-O1`` cut the build by 18% and slowed the runs by 17%, and
+  ``--output-split 100000`` made the build 12% slower, so neither was kept.
+  Unit builds without C++ file grouping (``--output-groups 0``) gave the
+  seven ``ctrl`` mutants and the following test build the same CPU time as
+  the default grouping (7.5 against 7.3 and 0.4 against 0.4 CPU-minutes), so
+  the default was kept.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.
@@ -159,12 +205,13 @@ yet.
   apparent. The RTL matched the model, and the run could not be repeated
   after a latency change altered the stimulus, so the model was not
   examined.
-* The 9/7 reconstruction margin against the double-precision model has not
-  been measured on encoder output, because no 9/7 component of the runs
-  made was judged by the 0.2 dB check. In model-only runs the decoders
-  differ from the double model by up to 2.67 dB at 12 bits and up to 14.4 dB
-  at 13 to 16 bits; whether the fixed-point words or the decoders cause
-  this is not known.
+* The encoder's specified 9/7 arithmetic cannot hold the 0.2 dB rule at
+  fine steps on deep components. The Q14 lifting and scaling constants
+  change the band gains by 1e-5 to 4e-5 a filter pass, which reaches 3.8
+  square LSB on a 16-bit component, while the decoders and the step sizes
+  add nothing measurable (Hoddesdon-J2K Verification Plan, section 6.6). The constants
+  need more fraction bits, or the rule needs a floor for deep components,
+  and neither is settled.
 * The MQ stuffing rule is proved to 12 clocks from reset on this revision
   (``make formal``), and a hand run reached 15 clocks on the coder before
   its pass-length change. The induction invariants need the interval value

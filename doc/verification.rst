@@ -340,6 +340,72 @@ together with the lowest fill of the test. A contribution that ends inside a
 pass must end in a pass that ends no codeword segment and on a byte other
 than 0xFF, and such contributions are counted.
 
+2.2 Top-level scoreboard rules
+------------------------------
+
+Every codestream must match the model byte for byte, whatever its budgets.
+The two rules below decide what else is expected of a budgeted tile. Both
+take their figures from the model, which computes them as the encoder
+specification defines them.
+
+A tile sends every pass when, in its last layer, every code block has sent
+all of its passes and all of its code bytes (``every_pass_sent()`` of the
+model's tile). Only such a tile can decode to its source, so the requirement
+of a bit-exact reversible decode applies to it alone. The decoders are held
+to the following rules for each kind of tile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tile
+     - Decoder check
+   * - Reversible, sends every pass
+     - ffmpeg and OpenJPEG both match the source bit for bit, with the
+       waivers of the Hoddesdon-J2K Top-Level Testbench, section 3.3
+   * - Reversible, leaves passes out (a truncating budget, or
+       ``BUDGET_IMPOSSIBLE``)
+     - Both decoders must read the whole image without error. Its samples
+       are not compared with the source, with each other or with a PSNR
+       floor, because neither the requirements nor the specification give
+       a figure for them
+   * - Irreversible, sends every pass
+     - Reconstruction within 0.2 dB PSNR of the double-precision model, as
+       judged by ``hd_tb_recon97.py``
+   * - Irreversible, leaves passes out
+     - Not judged, because the double model codes every pass
+
+In an image that mixes both kinds, the other tiles are still compared
+sample by sample, and the 9/7 accuracy is taken over their samples only.
+
+A budgeted layer whose lossless size exceeds its budget must reach 97% of
+it, unless ``BUDGET_IMPOSSIBLE`` is set. Below that, the layer passes only
+in one of the cases of the fill table of the encoder specification, which
+the model recomputes after the fill steps of the layer, as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Test on the model's data
+   * - A later budget leaves too little room
+     - The effective budget B'_l is below 97% of the layer's budget
+   * - Header bits of one more contribution
+     - Every block with a pass left is given its smallest step alone, one
+       byte of its next pass (the first byte count that does not end on
+       0xFF), and the exact total then exceeds B'_l for every block
+   * - Terminated passes before the last layer
+     - As above, where the smallest step of at least one block is the whole
+       next pass, because that pass ends a codeword segment in a block with
+       terminate-all or bypass
+
+A layer below 97% is reported as a fault, with its numbers, when any
+block's smallest step still fits within B'_l, or when a block is held back
+only by its last pass in a layer before the last. The second is the case of
+section 6.1, which the fill table does not list. The run's summary counts
+the excused layers and gives the lowest fill among them.
+
 3. Test List
 ============
 
@@ -407,6 +473,179 @@ later tile, ``+nobudget`` clears the budgets,
 ``+aligned`` moves every origin to zero and ``+dump`` lists the packets.
 Random CPRL cases keep their tile origins on a 32-sample grid, because of
 the ffmpeg fault of section 6.3, and ``+unaligned`` lifts that rule.
+
+3.1 CI and Regression Lists
+---------------------------
+
+``make ci`` runs the ``tests.list`` of every test folder on coverage builds,
+and ``make regress`` runs the ``regress.list`` of every folder. A test taken
+out of the CI list keeps its name and plusargs in ``make regress``. The
+top-level tests are listed below with the list that holds them and, for a
+test that runs only in regression, the CI test that covers its case. The
+unit lists all run in CI. Tests marked (KF) are in
+``dv/known_failures.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Build
+     - List
+     - Case covered in CI by
+   * - ``regs``, ``reset_first_cycle``, ``reset_mid_s1``, ``refuse``,
+       ``queue_full``, ``status_full``, ``abort_s1``, ``error_response_s1``
+     - 16 coders
+     - CI
+     -
+   * - ``r1_2x2``, ``r1_sweep``, ``r2_back_to_back``, ``r3_in_order``,
+       ``r4_odd_offsets_s2``, ``images``, ``output_stall``
+     - 16 coders
+     - CI
+     -
+   * - ``random_s2``, ``random_s4``, ``multi_tile_s2``, ``model_ffmpeg_s2``,
+       ``model_decoders_s1``, ``constrained_s1`` (KF)
+     - 16 coders
+     - CI
+     -
+   * - ``corner_subbands``, ``corner_carry``, ``corner_roi_planes``
+     - 16 coders
+     - CI
+     -
+   * - ``err_axi_<client>_dec`` for each of the nine AXI clients,
+       ``err_axi_pair``, ``err_abort_front``, ``err_abort_coding``,
+       ``err_out_full``, ``err_coef_overflow``, ``err_budget``,
+       ``err_area``, ``err_refuse_all``, ``err_reset_<stage>`` for each of
+       the five stages, ``err_reset_state``, ``err_queue``
+     - 16 coders
+     - CI
+     -
+   * - ``small_constrained_s1`` (KF), ``small_r4_odd_offsets``,
+       ``small_multi_tile``
+     - 4 coders
+     - CI
+     -
+   * - ``r4_odd_offsets_s1``
+     - 16 coders
+     - Regression
+     - ``small_r4_odd_offsets`` (same seed and DRAM timing),
+       ``r4_odd_offsets_s2``
+   * - ``random_s1``, ``random_s3``
+     - 16 coders
+     - Regression
+     - ``random_s2``, ``random_s4``
+   * - ``multi_tile_s1``
+     - 16 coders
+     - Regression
+     - ``multi_tile_s2``, ``small_multi_tile``
+   * - ``model_ffmpeg_s1``
+     - 16 coders
+     - Regression
+     - ``model_ffmpeg_s2``
+   * - ``err_axi_fetch``
+     - 16 coders
+     - Regression
+     - ``err_axi_fetch_dec`` (fetch client), ``error_response_s1`` (error
+       response and RESUME)
+   * - ``constrained_s2``, ``constrained_s3`` (KF)
+     - 16 coders
+     - Regression
+     - ``constrained_s1`` (KF)
+   * - ``output_hold`` (KF)
+     - 16 coders
+     - Regression
+     - ``output_stall`` (port B write stalls while the lanes code)
+   * - ``small_constrained_s2`` (KF)
+     - 4 coders
+     - Regression
+     - ``small_constrained_s1`` (KF)
+   * - ``constrained_s4`` .. ``s27``, ``constrained_big_s1``, ``s2``,
+       ``random_style_s1`` .. ``s3``, ``model_style_s1``, ``s2``,
+       ``model_decoders_s2``, ``r1_full``, ``output_hold_s2``
+     - 16 coders
+     - Regression
+     - Longer seed lists of the CI tests above
+   * - ``err_axi_<client>`` for eight clients, ``err_axi_<client>_rand``,
+       ``err_axi_pair_dec``, ``err_abort_rate``, ``err_abort_packet``,
+       ``err_abort_held``, ``err_abort_<stage>_rand``,
+       ``err_reset_<stage>_rand``, ``err_race_*``
+     - 16 coders
+     - Regression
+     - Other clients, stages and DRAM timings of the CI error tests
+   * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
+     - 4 coders
+     - Regression
+     -
+   * - ``mid_constrained_s1`` .. ``s3``, ``mid_r1_sweep``, ``mid_multi_tile``
+     - 8 coders
+     - Regression
+     -
+   * - The sixteen ``smoke_*`` cases
+     - 16 coders, own testbench
+     - Regression
+     - The table below
+
+The top-level builds include the bound checkers of ``rtl/hd_chk.f``. The
+testbench asserts ``rst_n`` from time zero, because the checkers are held
+off only by reset and would otherwise see the random power-up state of the
+first clock edge.
+
+The smoke testbench (``dv/unit/smoke``) is a second build of the whole
+encoder with an AXI slave of its own, and it left CI with its list. Each of
+its cases is covered by the CI tests below, which run the same features
+through the top-level testbench and the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Smoke case
+     - Feature
+     - CI test
+   * - ``smoke_gray8``
+     - One 8-bit component, one level, 4x4 blocks
+     - ``r1_2x2``
+   * - ``smoke_gray16_l2``
+     - One component, two levels
+     - ``r4_odd_offsets_s2``, ``random_s4``
+   * - ``smoke_rct16``
+     - Three components with RCT
+     - ``images``, ``output_stall``
+   * - ``smoke_gray12_l3``
+     - 12-bit samples, three levels, 8x8 blocks
+     - ``r3_in_order``, ``random_s4``, the single-tile jobs of the
+       ``err_*`` tests
+   * - ``smoke_odd_origin``
+     - Image origin at (3, 5)
+     - ``r4_odd_offsets_s2``, ``random_s2``
+   * - ``smoke_one_sample``
+     - A 1x1 image
+     - ``r1_sweep``
+   * - ``smoke_signed16``
+     - 16-bit signed samples
+     - ``corner_subbands``
+   * - ``smoke_rct12_l5``
+     - Three components with RCT, five levels, 32x32 blocks
+     - ``random_s2``, ``reset_mid_s1``
+   * - ``smoke_four_comps``
+     - Four components, MCT on the first three
+     - ``random_s2``
+   * - ``smoke_style_all``
+     - Every code-block style flag
+     - ``err_area`` (style 0x3F)
+   * - ``smoke_bypass``
+     - Bypass
+     - ``err_area`` (styles 0x25 and 0x3F)
+   * - ``smoke_tiles_2x2``
+     - Several tiles of one image
+     - ``multi_tile_s2``, ``random_s2``
+   * - ``smoke_tiles_rct``
+     - Several tiles with RCT
+     - ``multi_tile_s2``
+   * - ``smoke_stall_rct16``, ``smoke_stall_tiles_2x2``
+     - Random AXI stalls
+     - ``r2_back_to_back``, ``r4_odd_offsets_s2``
+   * - ``smoke_block64``
+     - 64x64 blocks
+     - ``random_s4``, ``model_ffmpeg_s2``
 
 4. Cover Points
 ===============
@@ -713,13 +952,58 @@ decoders agree with each other and differ from the model.
 6.4 Top-level runs
 ------------------
 
-The top-level tests added with the constrained-random environment have not
-been run against the RTL. Their testbench elaborates in Verilator against
-the RTL of the last commit, and its C++ build did not finish (Hoddesdon-J2K
-Top-Level Testbench, section 6.2). The 9/7
-accuracy rule of 0.2 dB has therefore not been judged on any encoder
-output, and the figures of ``make perf`` for the 9/7 cases and for 32x32
-blocks are not measured.
+The default and small builds of the top-level testbench were compiled with
+the scoreboard rules of section 2.2 and run on a loaded machine, two tests
+at a time. The CI lines went through the project's runner, and the regress
+lines ran from the built binary with the arguments of their lines. The
+results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Result
+   * - ``constrained_s1``, ``small_constrained_s1``
+     - Pass. Two tiles of image ``c1_0`` end with ``BUDGET_IMPOSSIBLE``,
+       and on the small build a third is cut at its budget (55 of 55
+       bytes). Both decoders read them and agree on every sample, and the
+       other tiles match the source.
+   * - ``constrained_s3``
+     - Fails on the runner's 900 s wall-clock limit before its first
+       status. Run by hand with a CPU limit of 2,400 s, the tiles of both
+       images matched the model, and layer 0 of ``c3_0.t0`` (182 of 191
+       bytes) was excused as the later-budget case. The decode of that run
+       was lost to a full disk.
+   * - ``random_style_s1``, ``random_style_s3``, ``model_style_s1``,
+       ``model_style_s2``
+     - Pass
+   * - ``random_style_s2``
+     - Fails as before, component 1 codes one more bit-plane
+   * - ``constrained_s14``, ``constrained_s25``
+     - Pass
+   * - ``constrained_s10``, ``constrained_s17``, ``constrained_s26``
+     - Fail, a codestream differs from the model (Known Issues, section 1)
+   * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``, ``s16``,
+       ``s18`` to ``s24``
+     - Fail on the 120 s CPU limit of their lines. The 56 status entries
+       that came before it matched the model.
+   * - ``small_constrained_s3`` to ``s5``
+     - Fail on the same limit. The 11 status entries that came before it
+       matched the model.
+
+Ten budgeted layers stayed below 97% of their budget, nine as the
+later-budget case and one as the case of terminated passes. None fell
+outside the fill table. Two 9/7 components were judged, both in image
+``c25_1`` of ``constrained_s25`` (12 bits, 551 samples), with differences of
+0.016 and 0.014 dB, so the worst margin seen is 0.184 dB. The other 9/7
+images that reached the check had fewer than 256 samples or left passes out
+in every tile. Tiles that leave passes out were met in three images, and
+both decoders agreed on every one of their samples. Section 6.6 gives the
+cause of the differences seen at high precision. The lines
+``constrained_s27``, ``constrained_big_s1`` and ``s2``, ``constrained_s2``,
+``small_constrained_s2`` and ``corner_tiny_budget`` were not run on this
+revision.
 
 6.5 Unit testbench runs
 -----------------------
@@ -784,6 +1068,53 @@ identical logs, among them ``lane_tb_raw_ff_s62``,
 ``lane_tb_ff_raw_open_s65`` and ``lane_tb_ff_raw_pterm_s67``, which the lane
 testbench document still lists as failing.
 
+6.6 9/7 accuracy
+----------------
+
+The differences between the decoders and the double-precision model seen in
+the model-only runs were traced with a NumPy copy of the encoder
+specification's forward path: the Q14 ICT, the 9/7 lifting with Q14
+constants and rounded products on words with 8 fraction bits, and the
+quantizer's reciprocal and shift. Its indices, reconstructed at the
+midpoint with an exact double-precision inverse, were compared with the
+decoders on the 70 irreversible components of the model-only runs of
+seeds 1 and 2 (``+lossy``). The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Comparison
+     - Result
+   * - ffmpeg against the copy of the encoder path
+     - Within 0.06 dB on every component, and at most 0.013 square LSB
+       between the two sets of samples
+   * - OpenJPEG against ffmpeg
+     - Up to 2.4 dB apart on components above 79 dB, within 0.05 dB on
+       the others
+   * - Double model against the copy of the encoder path
+     - The 14.4 dB of a 15-bit component and the 8.5 dB of a 14-bit one
+       are reproduced
+   * - Q14 lifting constants alone, exact elsewhere
+     - 90.3 dB against 105.5 dB on the 15-bit component
+   * - Q14 scaling constants alone
+     - 81.7 dB on the same component
+   * - 8 fraction bits alone, exact constants
+     - No change larger than 0.3 dB on the three deepest images
+
+The step sizes given to the double model are therefore those the decoders
+use, and ffmpeg adds nothing measurable. The differences come from the
+encoder's specified arithmetic. The rounding of the lifting and scaling
+constants to Q14 changes the gain of every band by 1e-5 to 4e-5 for each
+filter pass, so the error grows with the signal and the level count. It
+reaches 3.8 square LSB on a 16-bit component over four levels. The steps
+of one four-component image (12, 13 and 16 bits) were then made coarser in
+powers of two. Every component came within 0.2 dB of the double model
+only from steps of about 32 LSB. Below that, the 13-bit component of single
+bright pixels differed by 1.0 to 2.6 dB, with the encoder the better,
+because a few coefficients fall on the other side of a quantizer
+threshold.
+
 7. Coverage
 ===========
 
@@ -843,8 +1174,9 @@ alone (451 s against 77 s for 18 tests) and wrote 80 MB of data.
 --------------
 
 The files below are left out of the instrumented builds by
-``dv/coverage.vlt``. The report also drops any file outside ``rtl/`` or
-inside ``rtl/chk``. No line of the design itself is excluded.
+``dv/coverage.vlt``, and the lane files also by ``dv/coverage_top.vlt`` in
+the top-level builds. The report also drops any file outside ``rtl/`` or
+inside ``rtl/chk``. No line of the design is excluded from every build.
 
 .. list-table::
    :header-rows: 1
@@ -858,6 +1190,12 @@ inside ``rtl/chk``. No line of the design itself is excluded.
        its test.
    * - The simulator's standard package
      - Not project code
+   * - ``hd_bpc*``, ``hd_mq*``, ``hd_rdhull`` and ``hd_lane*`` in the
+       top-level builds only (``dv/coverage_top.vlt``)
+     - The sixteen lanes multiply their counters by sixteen, and the unit
+       tests of ``bpc``, ``mq``, ``rdhull``, ``lane`` and ``lane_tb`` reach
+       every line and branch that the top-level tests reach in them. The
+       files keep their coverage from those unit tests.
 
 7.3 Results
 -----------
@@ -867,7 +1205,9 @@ revision (six cores, ``JOBS=6``), in which ``make test COVERAGE=1`` ran the
 whole CI test list and ``make coverage`` merged the 308 data files of the
 passing tests. The ten known failures wrote no data and are not counted.
 The ``top_mid`` folder, ``make regress`` and ``make perf`` were not run with
-coverage.
+coverage. The CI lists, the checkers of the top-level builds and the lane
+exclusion of section 7.2 came later, and ``make coverage`` has not been run
+on them.
 
 .. list-table::
    :header-rows: 1

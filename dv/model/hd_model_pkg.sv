@@ -55,6 +55,17 @@ package hd_model_pkg;
     int          packet;
   } span_t;
 
+  // Outcome of a budgeted layer against the 97% fill rule. The last two
+  // are no case of the specification's fill table.
+  typedef enum int {
+    FILL_REACHED,
+    FILL_LATER_BUDGET,
+    FILL_HEADER_BITS,
+    FILL_TERMINATED,
+    FILL_LAST_PASS,
+    FILL_STEP_FITS
+  } fill_case_e;
+
   // Context numbers of the symbol stream
   localparam int CX_ZC = 0;
   localparam int CX_SC = 9;

@@ -66,7 +66,9 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 ## Running
 
 The test command is `make ci`, which runs lint, elaboration, the proofs, the
-mutants, the tests on coverage builds and the coverage check. `.ci/run`
+mutants, the tests on coverage builds and the coverage check, and prints the
+wall and CPU seconds of each stage. `JOBS` sets the cores it uses (all of
+them by default). `.ci/run`
 installs the packages it needs (ffmpeg, OpenJPEG's tools, NumPy and
 ccache, which serves the C++ objects of the mutant copies and the test
 builds) and calls it.
@@ -75,12 +77,12 @@ builds) and calls it.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build, the small build (4 coders, 16x16 blocks, one level) and a middle build (8 coders, 32x32 blocks, three levels) |
 | `make elab` | Yosys with read_slang elaborates the three builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | builds and runs every self-checking test of `dv/unit/*/tests.list` and `dv/top/tests.list`; `make test T=dwt` runs one folder or test; `COVERAGE=1` builds with line and user coverage |
+| `make test` | builds and runs every self-checking test of `dv/unit/*/tests.list`, `dv/top/tests.list` and `dv/top/top_small/tests.list`, builds and runs side by side on `JOBS` cores; `make test T=dwt` runs one folder or test; `COVERAGE=1` builds with line and user coverage |
 | `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, prints line and branch coverage of the RTL by unit and the cover points, and fails under 90% or on a missed cover point bin unless `dv/known_failures.list` names it |
 | `make formal` | SymbiYosys proofs of `dv/formal/*.sby` |
-| `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test |
+| `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test, up to four at a time and never more than `JOBS` |
 | `make perf` | the target-tile figures (lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks) and back-to-back 64x64 tiles, lossless and 9/7 (outside CI) |
-| `make regress` | longer top-level seed lists and the middle build (outside CI) |
+| `make regress` | the `regress.list` of every folder: longer top-level seed lists, top-level tests whose cases a CI test covers, the smoke cases and the middle build (outside CI) |
 | `make synth` | Yosys and OpenSTA per unit with sub-unit sizes, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
 | `make pnr` | one unit through the OpenROAD flow (outside CI; not yet routed) |
 
@@ -90,22 +92,29 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 ## Measured results
 
 The target-tile figures come from testbench-made 256 x 256 three-component
-12-bit tiles (smooth fields with noise, 10.9 context-decision pairs a
-sample), lossless with one layer, 64 x 64 blocks, five levels and a
-100-cycle read latency, over tiles 2 to 4. The 9/7 case with sixteen
-budgeted layers and the 32 x 32 block case are in `make perf` and were not
-run on this revision.
+12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
+latency, four tiles a run, with the tile period taken over tiles 2 to 4. The
+5/3 tiles average 10.9 context-decision pairs a sample and the 9/7 tiles
+10.1. The rate and packet clocks run from a tile's first pass-table read to
+its first packet-stage read, and from there to its last codestream write
+response.
 
 | Figure | Result | Make target |
 |---|---|---|
-| Steady-state tile period, lossless target tiles (target at most 1.1) | 0.875 cycles a sample | `make perf` |
-| MQ coders busy during block coding, lossless target tiles (target at least 75%) | 74.3%, missed | `make perf` |
-| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.754 cycles a sample | `make perf` |
+| Steady-state tile period, lossless, 64 x 64 blocks (target at most 1.1) | 0.874 cycles a sample | `make perf` |
+| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.4%, missed | `make perf` |
+| Steady-state tile period, lossless, 32 x 32 blocks (target at most 1.1) | 0.799 cycles a sample | `make perf` |
+| MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% | `make perf` |
+| Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) | `make perf` |
+| Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 5,250,000 clocks (run stopped), missed | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | not measured, run stopped in the reference model | `make perf` |
+| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample, with the packet stage at 19,094 clocks a tile | `make perf` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/unit/smoke` and `dv/top` | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
-| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690, over budget | `make synth U=lane` |
-| Default build cells, SRAM macros excluded (budget 1.3 million) | about 2.39 million on the revision before this one's lane, rate and packet changes, over budget | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | met in every unit; inter-unit paths met from unit timing models on the previous revision | `make synth` |
+| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690 on commit 375fdc6, over budget | `make synth` |
+| Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | met on commit 375fdc6, 0.32 ns in the worst unit (`hd_rate`) and 5.19 ns between units | `make synth` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
