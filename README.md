@@ -48,9 +48,12 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
   for later tiles; tile-part split.
 - Abort on AXI error responses and on request, with status entries for every
   tile in flight and resume or flush afterwards.
-- Not built yet: a packet stage at one block a clock and one-packet fill
-  trials in the rate stage. `doc/known_issues.rst` lists these and every
-  failing test.
+- The packet stage reads block state and pass tables ahead, up to eight
+  reads in flight, and the rate stage runs each fill trial over the one
+  packet it changes.
+- Not built yet: a packet stage at one block a clock for blocks whose pass
+  entries must be read (one entry a clock plus two). `doc/known_issues.rst`
+  lists this and every failing test.
 
 ## Repository
 
@@ -93,7 +96,9 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 
 The target-tile figures come from testbench-made 256 x 256 three-component
 12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
-latency, four tiles a run, with the tile period taken over tiles 2 to 4. The
+latency, four tiles a run, with the tile period taken over tiles 2 to 4.
+The `make perf` rows were measured on commit 375fdc6, before the packet
+stage's read-ahead and the rate stage's one-packet fill trials. The
 5/3 tiles average 10.9 context-decision pairs a sample and the 9/7 tiles
 10.1. The rate and packet clocks run from a tile's first pass-table read to
 its first packet-stage read, and from there to its last codestream write
@@ -110,7 +115,7 @@ response.
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 5,250,000 clocks (run stopped), missed | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | not measured, run stopped in the reference model | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample, with the packet stage at 19,094 clocks a tile | `make perf` |
-| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/unit/smoke` and `dv/top` | `make test` |
+| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/top` (`make test`) and `dv/unit/smoke` (`make regress`) | `make test`, `make regress` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690 on commit 375fdc6, over budget | `make synth` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
