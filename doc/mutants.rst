@@ -140,7 +140,9 @@ M30) left it because their lines were rewritten in the lane and packet-stage
 changes, and a second draw added M31 to M36, two in control logic and four
 in data logic, so that the table stays half and half. M23 and M26 left it
 when the bit-plane coder and the packet iterator were rewritten, and a third
-draw added M37 and M38, both in data logic. Each new row first ran
+draw added M37 and M38, both in data logic. M12 left it when the packet
+engine's block step moved into the read-ahead pipeline, and a fourth draw
+added M39 in control logic. Each new row first ran
 against its unit's whole test folder, and each killed row's test was then
 set to the first test of that folder that failed. The results below come
 from ``python3 scripts/mutants.py run --jobs 4`` on the working tree that
@@ -199,11 +201,6 @@ passed.
      - hd_ingest
      - control
      - ingest_rand_s3
-     - killed
-   * - M12
-     - hd_t2
-     - control
-     - t2_stuff_last_s7
      - killed
    * - M13
      - hd_cs
@@ -305,6 +302,11 @@ passed.
      - data
      - ctrl
      - survived
+   * - M39
+     - hd_ctrl
+     - control
+     - ctrl
+     - killed
 
 In total 25 mutants are killed, two are waived and three survive.
 
@@ -383,6 +385,9 @@ The runs and their wall times on this team's shared eight-core machine
    * - M37 and M38, ``--jobs 2``
      - two mutants against their whole folders
      - about 8 min
+   * - M39, ``--jobs 1``
+     - one mutant against the whole ``ctrl`` folder
+     - 4.1 CPU-minutes
 
 A run from a fresh clone compiles every copy, so it takes about as long as
 the first run, nearly all of it in Verilator builds. The eqy attempts on M01
