@@ -95,10 +95,13 @@ as known issues instead of failures. Each is given with its reason.
        is set by the same line, and a change of the component count is
        refused either way. eqy was not run, and both waivers are used.
    * - ``coverage_points`` (``make coverage``)
-     - 100 of the 127 cover point bins are hit in the CI run. The bins of
-       ROI, most style flags and four of the progressions are reached only
-       by the constrained tests, which fail and are not counted, and no test
-       reaches Mb + s = 50, because the shift is capped at 31.
+     - 113 of the 127 cover point bins are hit in the CI run. The three ROI
+       bins (shift zero, shift equal to the largest Mb, 50 planes), sixteen
+       layers and the budgeted-layer crosses, five crosses of progression
+       and tile-part split, one component with MCT and 1-bit signed samples
+       are drawn only by seeds of ``make regress``. ``corner_roi_planes``
+       uses a shift of 31, the register's largest, so no test reaches
+       Mb + s = 50.
 
 2. Features Not Built
 =====================
@@ -166,32 +169,21 @@ yet.
   placed wires. Hold slack before placement is negative in every unit but
   ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
   after placement.
-* ``make ci`` is not shown to fit in 50 minutes on two cores. It was run
-  twice from a clean clone limited to two cores of a machine shared with
-  other jobs at a load of about 20 (``JOBS=2 taskset -c 0,1 make ci``), and
-  it prints the wall and CPU seconds of each stage. Lint, elaboration and
-  the proofs took 20.4 and 20.8 CPU-minutes (``ci stage lint elab formal``),
-  or about 10 minutes of wall time on two free cores, but 21 and 36 minutes
-  of measured wall time because other jobs shared the two cores. The first
-  run stopped in the mutant stage on a full disk, after the mutant run
-  against the whole ``t2`` folder had taken 10 CPU-minutes and the one
-  against the whole ``ctrl`` folder 4.4. The second was stopped in the
-  mutant stage for lack of time. No two-core figure exists for the test
-  stage. The last eight-core run of the previous lists took 173 CPU-minutes.
-  The CI lists now leave out the ``smoke`` build (a second whole-design
-  build of about 20 minutes on two cores) and about 23 CPU-minutes of
-  top-level runs, but the bound checkers make the top-level builds larger
-  (586 CPU-seconds for the small build with coverage), and the 16-coder
-  build with coverage, the unit runs (about 31 CPU-minutes) and the mutants
-  remain. The lane cannot be verilated as a hierarchical block, because
-  Verilator 5.052 refuses interface ports at a block boundary and the
-  sixteen lanes differ in ``LANE_ID``. On the assembled-lane testbench
-  ``OPT_FAST=-O1`` cut the build by 18% and slowed the runs by 17%, and
-  ``--output-split 100000`` made the build 12% slower, so neither was kept.
-  Unit builds without C++ file grouping (``--output-groups 0``) gave the
-  seven ``ctrl`` mutants and the following test build the same CPU time as
-  the default grouping (7.5 against 7.3 and 0.4 against 0.4 CPU-minutes), so
-  the default was kept.
+* ``.ci/run`` does not fit in 50 minutes on two cores, the best of two
+  attempts. From a clean clone on eight cores it took 36.3 minutes and 143
+  CPU-minutes (``make ci`` prints each stage): lint, elaboration and proofs
+  19 CPU-minutes, mutants 46, tests 78 (44 in builds, 34 in runs) and the
+  coverage report under one. Two cores therefore need at least 72 minutes.
+  The largest single items are the 16-coder top-level build with coverage
+  and checkers (24 CPU-minutes), the 4-coder build (9) and the mutants whose
+  test is a whole folder (M37, M38, M39, whose test is now ``ctrl_regs``,
+  and the waived M01, 20 CPU-minutes together). The first attempt added ccache and overlapped builds with
+  runs; the second shared one pool of cores between builds and runs, moved
+  the smoke testbench and duplicate top-level seeds to ``make regress``,
+  and left lane lines out of top-level coverage. Hierarchical Verilation of
+  the lane is refused by Verilator 5.052 at interface ports, ``OPT_FAST=-O1``
+  cut a lane build by 18% but slowed its runs by 17%, and
+  ``--output-split 100000`` made the build 12% slower.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.

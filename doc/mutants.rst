@@ -305,7 +305,7 @@ passed.
    * - M39
      - hd_ctrl
      - control
-     - ctrl
+     - ctrl_regs
      - killed
 
 In total 25 mutants are killed, two are waived and three survive.

@@ -115,7 +115,7 @@ response.
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 5,250,000 clocks (run stopped), missed | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | not measured, run stopped in the reference model | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample, with the packet stage at 19,094 clocks a tile | `make perf` |
-| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/top` (`make test`) and `dv/unit/smoke` (`make regress`) | `make test`, `make regress` |
+| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults, which OpenJPEG decodes exactly; the smoke cases moved to `make regress` were not run on this revision | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690 on commit 375fdc6, over budget | `make synth` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
@@ -123,8 +123,9 @@ response.
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
-| Line and branch coverage of the RTL, whole CI test list (target 90%) | 99.3% of lines, 98.2% of branches | `make coverage` |
-| Test plan cover points, whole CI test list | 100 of 127 bins, missed | `make coverage` |
+| Line and branch coverage of the RTL, whole CI test list (target 90%) | 99.3% of lines, 98.3% of branches | `make coverage` |
+| Test plan cover points, whole CI test list | 113 of 127 bins, missed | `make coverage` |
+| CI from a clean clone, eight cores (target: two cores within 50 minutes) | 36.3 minutes and 143 CPU-minutes, so at least 72 minutes on two cores, missed | `.ci/run` |
 | Mutants | 25 of 30 killed, 2 waived, 3 survivors listed as known issues | `make mutants` |
 
 ## Known issues
