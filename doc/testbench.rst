@@ -760,14 +760,19 @@ The longest tests were ``r1_sweep`` (86 s), ``images`` (36 s) and
 ``multi_tile_s1`` (34 s). ``perf_lossless`` measured 0.876 cycles a sample
 and 74.1% MQ busy, with 10.87 context-decision pairs a sample.
 
-6.2 This version
-----------------
+6.2 Previous version
+--------------------
 
 The default build was compiled with the per-job cycle limit, the decoder
 plane limits, the seeded ``dist`` ranges and the status matching by
 refusal, and the tests below were run once each, one line at a time. The
 ``top_small`` and ``top_mid`` builds, the performance tests and the rest
-of the default list were not run on this version.
+of the default list were not run on that version. On the present version
+``make ci`` from a clean clone passes every test of the CI lists, with the
+bound checkers in the top-level builds, except the three listed ffmpeg
+faults. ``constrained_s1``, ``small_constrained_s1`` and
+``corner_tiny_budget`` pass there, and the verification plan, section 6.4,
+gives the regression runs.
 
 .. list-table::
    :header-rows: 1

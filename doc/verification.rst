@@ -503,11 +503,12 @@ unit lists all run in CI. Tests marked (KF) are in
      - CI
      -
    * - ``random_s2``, ``random_s4``, ``multi_tile_s2``, ``model_ffmpeg_s2``,
-       ``model_decoders_s1``, ``constrained_s1`` (KF)
+       ``model_decoders_s1``, ``constrained_s1``
      - 16 coders
      - CI
      -
-   * - ``corner_subbands``, ``corner_carry``, ``corner_roi_planes``
+   * - ``corner_subbands``, ``corner_carry``, ``corner_roi_planes``,
+       ``corner_tiny_budget``
      - 16 coders
      - CI
      -
@@ -519,7 +520,7 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - CI
      -
-   * - ``small_constrained_s1`` (KF), ``small_r4_odd_offsets``,
+   * - ``small_constrained_s1``, ``small_r4_odd_offsets``,
        ``small_multi_tile``
      - 4 coders
      - CI
@@ -549,7 +550,7 @@ unit lists all run in CI. Tests marked (KF) are in
    * - ``constrained_s2``, ``constrained_s3`` (KF)
      - 16 coders
      - Regression
-     - ``constrained_s1`` (KF)
+     - ``constrained_s1``
    * - ``output_hold`` (KF)
      - 16 coders
      - Regression
@@ -557,7 +558,7 @@ unit lists all run in CI. Tests marked (KF) are in
    * - ``small_constrained_s2`` (KF)
      - 4 coders
      - Regression
-     - ``small_constrained_s1`` (KF)
+     - ``small_constrained_s1``
    * - ``constrained_s4`` .. ``s27``, ``constrained_big_s1``, ``s2``,
        ``random_style_s1`` .. ``s3``, ``model_style_s1``, ``s2``,
        ``model_decoders_s2``, ``r1_full``, ``output_hold_s2``

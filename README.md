@@ -115,7 +115,7 @@ response.
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 5,250,000 clocks (run stopped), missed | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | not measured, run stopped in the reference model | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample, with the packet stage at 19,094 clocks a tile | `make perf` |
-| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults, which OpenJPEG decodes exactly; the smoke cases moved to `make regress` were not run on this revision | `make test` |
+| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults (known issues, section 1); the smoke cases moved to `make regress` were not run on this revision | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,690 on commit 375fdc6, over budget | `make synth` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
