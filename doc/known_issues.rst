@@ -31,9 +31,14 @@ as known issues instead of failures. Each is given with its reason.
    * - ``constrained_s2``, ``small_constrained_s2``
      - The first tile (RPCL, 9/7 with ICT, one budgeted layer, three
        components of 16 bits) gets no status entry within its job limit
-       (445,168 cycles on the default build, 379,280 on the small one), also
-       since fill trials code one packet each. Whether the rate stage is
-       still too slow for this tile or stops is not known.
+       (445,168 cycles on the default build, 379,280 on the small one).
+       A probe run showed the rate stage finishing at clock 206,115 (16
+       bisection sweeps, 364 fill and cut sweeps), after which the cs
+       checker's ``a_part_start`` fails near clock 233,000: a packet from
+       ``hd_t2`` starts a tile-part where the rate stage's six tile-part
+       sizes (268, 2,543, 75, 89, 437 and 1,032 bytes, exactly the budget)
+       put none. Which stage is wrong is not known, and the unit testbench
+       did not reproduce it.
    * - ``constrained_s3``
      - The first tile (``c3_0.t0``, 9/7, ten budgeted layers in close
        pairs) needs about 560,000 clocks and gives no status within the
@@ -46,23 +51,38 @@ as known issues instead of failures. Each is given with its reason.
      - Component 1 (12-bit unsigned, style 0x17) of the first tile codes
        one more bit-plane than the model: byte 133, the first header byte
        of packet l0 r0 c1 p0, is 0xFF against 0xEF, and its tile-part is
-       1,629 bytes long against the model's 822.
+       1,629 bytes long against the model's 822. The cause is the
+       scheduler's fetch of code blocks one or two coefficients wide
+       (xcb' of 0 or 1, from precincts one or two samples across): their
+       rows are sent packed, while the lane reads each row from its own
+       beat, so the lane codes the wrong words. This corrupts the
+       codestream of every such block. A fix that fetches such blocks one
+       beat a row passes the scheduler tests, its proofs and this test,
+       but was not run through CI and is not on main.
    * - ``constrained_s10`` (``make regress``)
      - In tile ``c10_0.t0`` (1 x 6 samples, three 1-bit components, LRCP,
        budgets of 33, 38 and 72 bytes) the first two layers are impossible
        in both, and the third holds other contributions than the model's.
        Byte 202, the first byte of packet l2 r1 c2 p0, is 0x00 against
        0x92. The encoder specification does not say which threshold an
-       impossible layer leaves for the next layer's bisection.
+       impossible layer leaves for the next layer's bisection, but the RTL
+       and the model both keep the previous layer's threshold, so the
+       difference lies in which blocks gain points in layer 2 (the RTL's
+       bisection ends at 30,399 and fill step 1 keeps two blocks; the
+       model adds five contributions of 3 bytes).
    * - ``constrained_s17`` (``make regress``)
      - Tile ``c17_0.t0`` is one sample wide at an odd x, with two 15-bit
        9/7 components. Byte 132, the first header byte of packet l0 r1 c0
        p0, is 0xF0 against 0xEB, and the tile is 510 bytes against 478.
+       The faulty blocks are one coefficient wide, the scheduler fault
+       given for ``random_style_s2``.
    * - ``constrained_s26`` (``make regress``)
      - Component 2 of tile ``c26_0.t0`` (RCT, 7-bit signed, reset and
        terminate-all) codes far more bit-planes than the model. Byte 3005,
        the first byte of packet l0 r0 c2 p0, is 0xE0 against 0xE7, and its
-       tile-part is 11,320 bytes against 1,807.
+       tile-part is 11,320 bytes against 1,807. Every block of that
+       component is one or two coefficients wide, the scheduler fault given
+       for ``random_style_s2``.
    * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``,
        ``s16``, ``s18`` to ``s24``, ``small_constrained_s3`` to ``s5``
        (``make regress``)
