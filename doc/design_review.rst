@@ -84,7 +84,8 @@ has not been run, is open, and the known-issues list carries it.
      - On-chip pass cache of 4,096 entries read four a clock, and three
        tile slots.
      - ``perf_lossy`` in ``make perf`` on the target tiles with 9/7 and
-       sixteen layers, not run on this revision.
+       sixteen layers, stopped on commit c98c4fb with its first tile still
+       in the rate stage (known-issues list, section 3).
    * - R7
      - The MQ coder idles while a sparse significance pass scans every
        column of a plane.
@@ -170,8 +171,9 @@ has not been run, is open, and the known-issues list carries it.
        thresholds on chip, and an iteration reads only the passes between
        them. The results do not change.
      - Built (rate stage datasheet). ``t2_full_tile_s13`` streams a tile
-       of more passes than the cache holds. ``perf_cb32`` is in ``make
-       perf`` and was not run on this revision.
+       of more passes than the cache holds. ``perf_cb32`` in ``make perf``
+       was stopped on commit c98c4fb with its first tile still in the rate
+       stage (known-issues list, section 3).
    * - S5
      - An early layer uses bytes that the empty packets of a later layer
        need, so a possible budget is reported as impossible.
@@ -193,9 +195,10 @@ has not been run, is open, and the known-issues list carries it.
        steps, every sweep counted, and the 1,024 x 1,024 case reported
        rather than held to the target.
      - Built: a pass cache of 8,192 entries in four banks and the commit
-       sweep after the fill steps. ``perf_cb32`` and ``perf_lossy`` are in
-       ``make perf`` and were not run on this revision, and the 1,024 x
-       1,024 figure was not measured.
+       sweep after the fill steps. ``perf_cb32`` and ``perf_lossy`` in
+       ``make perf`` were stopped on commit c98c4fb with their first tile
+       still in the rate stage, and the 1,024 x 1,024 figure was not
+       measured.
    * - T2
      - Fill against a layer's own budget. With 18 packets of 9 empty bytes
        and budgets of 10,000 and 10,100, layer 1 filled to about 10,000

@@ -129,18 +129,65 @@ yet.
   a block in 80.5% of the block-coding time and took a pair in 92.4% of the
   clocks in which they held one. With 32 x 32 blocks the figure is 82.4%
   (``perf_cb32_lossless``).
-* The 9/7 target tiles with sixteen budgeted layers and 64 x 64 blocks
-  (``perf_lossy``) miss the tile period. No tile had completed when the run
-  was stopped at 5,250,000 clocks, against a target period of 216,269 clocks
-  a tile. The lossless twin ends its coding stage near clock 256,000 and
-  completes its first tile at 351,035, so most of this time lies in the
-  rate or packet stage, which the run did not report before it was stopped.
-  The job limit had not been reached, so the run is not counted as a hang.
-* The 9/7 target tiles with sixteen budgeted layers and 32 x 32 blocks
-  (``perf_cb32``) were not measured. The run was stopped after 31 minutes
-  while the reference model was still predicting its tiles. The rate
-  stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were not
-  measured either.
+* The 9/7 target tiles with sixteen budgeted layers miss the tile period
+  of 216,269 clocks on commit c98c4fb, with 64 x 64 blocks (``perf_lossy``)
+  and with 32 x 32 blocks (``perf_cb32``). Neither run had completed a tile
+  when it was stopped, ``perf_lossy`` at clock 4,500,000 and ``perf_cb32``
+  at clock 3,000,000. The table below gives the first clock of each stage
+  seen at the ports in the last progress line. Tile 0 had not started its
+  packet stage, so its rate stage alone had taken more than 4,266,000
+  clocks with 64 x 64 blocks and more than 2,816,000 with 32 x 32 blocks,
+  and tiles 1 and 2 had not reached the rate stage. The job limit had not
+  been reached, so the runs are not counted as hangs. MQ busy and the
+  packet stage clocks of these tiles were not measured, and neither were
+  the rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Run
+       - Tile
+       - Front
+       - Coding
+       - Rate
+       - Packet
+     * - ``perf_lossy``
+       - 0
+       - 2,262
+       - 24,171
+       - 233,799
+       - not started
+     * - ``perf_lossy``
+       - 1
+       - 156,432
+       - 181,583
+       - not started
+       - not started
+     * - ``perf_lossy``
+       - 2
+       - 312,518
+       - 337,637
+       - not started
+       - not started
+     * - ``perf_cb32``
+       - 0
+       - 2,250
+       - 13,029
+       - 183,769
+       - not started
+     * - ``perf_cb32``
+       - 1
+       - 155,036
+       - 167,355
+       - not started
+       - not started
+     * - ``perf_cb32``
+       - 2
+       - 307,150
+       - 319,376
+       - not started
+       - not started
+
 * Back-to-back 64 x 64 three-component lossless tiles run at 1.671 cycles
   a sample (20,538 clocks a tile, ``make perf``, ``perf_small``), with MQ
   busy at 39.5%. The packet stage takes 19,094 clocks a tile (1.55 a sample)
@@ -293,8 +340,12 @@ fixed.
 5. Checks Not Run
 =================
 
-* ``make regress`` in full, ``perf_lossy``, ``perf_cb32`` and
-  ``perf_small_lossy``.
+* ``make regress`` in full and ``perf_small_lossy``.
+* ``perf_lossy`` and ``perf_cb32`` to their end. Both were stopped after
+  about 45 minutes. Before the design's first clock, the reference model
+  predicts the four budgeted tiles in about 1.5 minutes a tile for
+  ``perf_lossy`` and about 5 minutes a tile for ``perf_cb32`` on a loaded
+  machine, and the simulation then runs about 130,000 clocks a minute.
 * ``make pnr`` to a routed layout, and the gate-level run from unknown
   values in Icarus.
 * The ``top_mid`` folder with coverage.

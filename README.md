@@ -98,7 +98,8 @@ The target-tile figures come from testbench-made 256 x 256 three-component
 12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
 latency, four tiles a run, with the tile period taken over tiles 2 to 4.
 The `make perf` rows were measured on commit 375fdc6, before the packet
-stage's read-ahead and the rate stage's one-packet fill trials. The
+stage's read-ahead and the rate stage's one-packet fill trials, except the
+two 9/7 rows, which were measured on commit c98c4fb. The
 5/3 tiles average 10.9 context-decision pairs a sample and the 9/7 tiles
 10.1. The rate and packet clocks run from a tile's first pass-table read to
 its first packet-stage read, and from there to its last codestream write
@@ -112,8 +113,8 @@ response.
 | MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% | `make perf` |
 | Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) | `make perf` |
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 5,250,000 clocks (run stopped), missed | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | not measured, run stopped in the reference model | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 4,500,000 clocks, tile 0 in the rate stage from clock 233,799 (run stopped), missed | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | no tile completed in 3,000,000 clocks, tile 0 in the rate stage from clock 183,769 (run stopped), missed | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample, with the packet stage at 19,094 clocks a tile | `make perf` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | passing cases of `dv/top` (`make test`) and `dv/unit/smoke` (`make regress`) | `make test`, `make regress` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets | all `t2_*` tests pass | `make test` |
