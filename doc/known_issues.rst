@@ -92,6 +92,12 @@ as known issues instead of failures. Each is given with its reason.
      - Back-to-back 64 x 64 9/7 tiles with sixteen budgeted layers gave no
        status within 2,000,000 cycles before the rate stage was rebuilt.
        Not run again.
+   * - ``perf_lossy``, ``perf_cb32`` (``make perf``)
+     - The 9/7 target tiles with sixteen budgeted layers complete no tile:
+       tile 0 stayed in the rate stage for more than 4,266,000 clocks
+       (64 x 64 blocks) and 2,816,000 clocks (32 x 32 blocks) before the
+       runs were stopped (section 3). A slow search cannot yet be told from
+       a stop.
    * - ``output_hold``
      - No lane writes while a codestream write response is held, although
        nothing in the port B write path holds the lanes. The tile in the
