@@ -243,10 +243,12 @@ yet.
   ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
   after placement.
 * ``.ci/run`` does not fit in 50 minutes on two cores, the best of two
-  attempts. From a clean clone on eight cores it took 36.3 minutes and 143
-  CPU-minutes (``make ci`` prints each stage): lint, elaboration and proofs
-  19 CPU-minutes, mutants 46, tests 78 (44 in builds, 34 in runs) and the
-  coverage report under one. Two cores therefore need at least 72 minutes.
+  attempts. From a clean clone on eight cores the last run took 34.2
+  minutes and 130 CPU-minutes (``make ci`` prints each stage): lint,
+  elaboration and proofs 19 CPU-minutes, mutants 41, tests 71 and the
+  coverage report under one. Two cores therefore need at least 65 minutes.
+  An earlier run of the same lists took 143 CPU-minutes, 44 of its 78 test
+  CPU-minutes in builds.
   The largest single items are the 16-coder top-level build with coverage
   and checkers (24 CPU-minutes), the 4-coder build (9) and the mutants whose
   test is a whole folder (M37, M38, M39, whose test is now ``ctrl_regs``,

@@ -126,7 +126,7 @@ response.
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
 | Line and branch coverage of the RTL, whole CI test list (target 90%) | 99.3% of lines, 98.3% of branches | `make coverage` |
 | Test plan cover points, whole CI test list | 113 of 127 bins, missed | `make coverage` |
-| CI from a clean clone, eight cores (target: two cores within 50 minutes) | 36.3 minutes and 143 CPU-minutes, so at least 72 minutes on two cores, missed | `.ci/run` |
+| CI from a clean clone, eight cores (target: two cores within 50 minutes) | 34.2 minutes and 130 CPU-minutes, so at least 65 minutes on two cores, missed | `.ci/run` |
 | Mutants | 25 of 30 killed, 2 waived, 3 survivors listed as known issues | `make mutants` |
 
 ## Known issues
