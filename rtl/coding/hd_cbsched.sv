@@ -92,6 +92,7 @@ module hd_cbsched
   logic        [     ROB_W-1:0]                         blk_rd_addr;
   logic                                                 blk_rd_en;
   hd_blk_t                                              blk_rd_data;
+  hd_blk_t                                              lane_blk;
 
   logic                                                 pending_valid;
   logic        [     ROB_W-1:0]                         pending_rob;
@@ -601,6 +602,15 @@ module hd_cbsched
   assign blk_rd_en   = fetch_begin;
   assign blk_rd_addr = lane_next_rob[fetch_lane];
 
+  // The lane reads row r of its buffer at beat r << (xcb - 2). A block with
+  // xcb' under 2 is fetched one beat a row, so it is started with xcb 2.
+  always_comb begin
+    lane_blk = blk_rd_data;
+    if (blk_rd_data.xcb < 3'd2) begin
+      lane_blk.xcb = 3'd2;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       fetch_read <= 1'b0;
@@ -624,7 +634,7 @@ module hd_cbsched
       req_width          <= blk_rd_data.width;
       req_height         <= blk_rd_data.height;
       req_xcb            <= blk_rd_data.xcb;
-      blk_hold[req_lane] <= blk_rd_data;
+      blk_hold[req_lane] <= lane_blk;
     end
   end
 

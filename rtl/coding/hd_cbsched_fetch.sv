@@ -36,6 +36,7 @@ module hd_cbsched_fetch
   typedef struct packed {
     logic [LANE_IDX_W-1:0] lane;
     logic [9:0]            beat;
+    logic [1:0]            word;
     logic                  block_end;
     logic                  drop;
   } burst_t;
@@ -58,8 +59,10 @@ module hd_cbsched_fetch
   // Burst walk over the block area
   // ---------------------------------------------------------------------------
 
-  // A block as wide as its row stride, or with rows under one beat, is read
-  // as one run. A narrower block is read row by row to skip the unused words.
+  // A block as wide as its row stride is read as one run, and a narrower
+  // block row by row to skip the unused words. The lane takes every row of a
+  // block under one beat wide from a beat of its own, so such a block is read
+  // one beat a row and its row is moved down to word 0.
   logic                    busy;
   logic                    ar_hold;
   logic                    stale;
@@ -67,13 +70,17 @@ module hd_cbsched_fetch
   logic   [    ADDR_W-1:0] base;
   logic   [           6:0] rows_left;
   logic   [          10:0] row_beats;
-  logic   [           9:0] row_stride;
-  logic   [           9:0] row_start;
+  logic   [          12:0] row_word;
+  logic   [           6:0] row_step;
+  logic   [           9:0] fill_row;
+  logic   [           9:0] fill_step;
+  logic                    split;
   logic   [          10:0] done_beats;
   logic   [           8:0] page_left;
   logic   [          10:0] run_left;
   logic   [           4:0] burst_beats;
   logic   [          10:0] contiguous_beats;
+  logic                    narrow;
   logic                    contiguous;
   logic                    last_burst;
   logic                    inflight_ready;
@@ -81,11 +88,12 @@ module hd_cbsched_fetch
   logic   [    ADDR_W-1:0] burst_addr;
   burst_t                  burst_in;
 
-  assign contiguous       = (req_xcb < 3'd2) || (req_width == (7'd1 << req_xcb));
+  assign narrow           = req_xcb < 3'd2;
+  assign contiguous       = !narrow && (req_width == (7'd1 << req_xcb));
   // A 64 x 64 block holds 4,096 words, so the word count needs 13 bits.
   assign contiguous_beats = 11'(((13'(req_height) << req_xcb) + 13'd3) >> 2);
 
-  assign burst_addr       = base + ADDR_W'({row_start + 10'(done_beats), 4'b0000});
+  assign burst_addr       = base + ADDR_W'({10'(row_word >> 2) + 10'(done_beats), 4'b0000});
   assign page_left        = 9'd256 - {1'b0, burst_addr[11:4]};
   assign run_left         = row_beats - done_beats;
   always_comb begin
@@ -108,7 +116,8 @@ module hd_cbsched_fetch
 
   always_comb begin
     burst_in.lane      = lane;
-    burst_in.beat      = row_start + 10'(done_beats);
+    burst_in.beat      = fill_row + 10'(done_beats);
+    burst_in.word      = split ? row_word[1:0] : 2'd0;
     burst_in.block_end = last_burst;
     burst_in.drop      = stale;
   end
@@ -145,15 +154,19 @@ module hd_cbsched_fetch
     if (req_valid && req_ready) begin
       lane       <= req_lane;
       base       <= req_addr;
+      split      <= narrow;
       rows_left  <= contiguous ? 7'd1 : req_height;
       row_beats  <= contiguous ? contiguous_beats : ((11'(req_width) + 11'd3) >> 2);
-      row_stride <= 10'((11'd1 << req_xcb) >> 2);
-      row_start  <= '0;
+      row_step   <= 7'd1 << req_xcb;
+      fill_step  <= narrow ? 10'd1 : 10'((11'd1 << req_xcb) >> 2);
+      row_word   <= '0;
+      fill_row   <= '0;
       done_beats <= '0;
     end else if (ar_fire) begin
       if (11'(burst_beats) == run_left) begin
         rows_left  <= rows_left - 7'd1;
-        row_start  <= row_start + row_stride;
+        row_word   <= row_word + 13'(row_step);
+        fill_row   <= fill_row + fill_step;
         done_beats <= '0;
       end else begin
         done_beats <= done_beats + 11'(burst_beats);
@@ -223,7 +236,7 @@ module hd_cbsched_fetch
   always_ff @(posedge clk) begin
     if (r_fire) begin
       fill_addr      <= head.beat + beat_offset;
-      fill_data      <= axi.rdata;
+      fill_data      <= axi.rdata >> {head.word, 5'd0};
       fill_done_lane <= head.lane;
     end
   end

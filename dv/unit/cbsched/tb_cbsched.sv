@@ -29,6 +29,7 @@ module tb_cbsched #(
   int          read_latency = 100;
   int          expect_overlap = 0;
   int          big_blocks = 0;
+  int          narrow = 0;
   longint      cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -162,7 +163,7 @@ module tb_cbsched #(
               blk.band           = hd_band_e'(b);
               blk.width          = 7'(right - left);
               blk.height         = 7'(bottom - top);
-              blk.xcb            = 3'(bd.xcb);
+              blk.xcb            = 3'(max_int(bd.xcb, 2));
               blk.mb             = PLANE_W'(bd.mb);
               blk.roi_shift      = cfg.roi_shift[4:0];
               blk.style          = cfg.style;
@@ -205,12 +206,20 @@ module tb_cbsched #(
     int    xcb_max = 0;
     int    ycb_max = 0;
     t.job       = '0;
-    t.job.ncomp = 3'($urandom_range(1, 3));
-    t.job.mct   = (t.job.ncomp == 3) && ($urandom_range(0, 1) == 1);
+    t.job.ncomp = 3'($urandom_range(1, COMPS_MAX));
+    t.job.mct   = (t.job.ncomp >= 3) && ($urandom_range(0, 1) == 1);
     t.job.tx0   = $urandom_range(0, 300);
     t.job.ty0   = $urandom_range(0, 300);
     t.job.tx1   = t.job.tx0 + side_x;
     t.job.ty1   = t.job.ty0 + side_y;
+    if (narrow != 0) begin
+      t.job.ncomp = 3'(COMPS_MAX);
+      t.job.mct   = 1'b0;
+      t.job.tx0   = 4 * $urandom_range(0, 75);
+      t.job.tx1   = t.job.tx0 + 7;
+      t.job.ty0   = 64 * $urandom_range(0, 4);
+      t.job.ty1   = t.job.ty0 + 32'(index % 64) + 1;
+    end
     for (int c = 0; c < t.job.ncomp; c++) begin
       hd_comp_cfg_t cfg = '0;
       cfg.precision = 5'($urandom_range(2, 12));
@@ -233,6 +242,16 @@ module tb_cbsched #(
         cfg.xcb       = 4'd6;
         cfg.ycb       = 4'd6;
         cfg.precincts = '1;
+      end
+
+      // Component c has xcb' = c, so the blocks are 1, 2 and 1, 4 and 3, and
+      // up to 7 coefficients wide, and 1 to 64 rows high.
+      if (narrow != 0) begin
+        cfg.levels       = '0;
+        cfg.xcb          = 4'd6;
+        cfg.ycb          = 4'd6;
+        cfg.precincts    = '1;
+        cfg.precincts[0] = {4'd15, 4'(c)};
       end
 
       t.job.comp[c] = cfg;
@@ -580,18 +599,27 @@ module tb_cbsched #(
     return beat[32*(word%4)+:32];
   endfunction
 
-  task automatic check_start(int l, hd_blk_t blk);
-    int i = -1;
-    int k = blk.index;
-    for (int n = 0; n < tiles; n++) begin
-      if (tile_list[n].tok.slot == blk.slot && tile_list[n].tok.seq == blk.seq) i = n;
+  // Tokens repeat every 48 tiles, so a block belongs to the oldest open tile
+  // with its token.
+  function automatic int tile_of_token(logic [SLOT_W-1:0] slot, logic [3:0] seq);
+    for (int n = tiles_done; n < tiles; n++) begin
+      if (tile_list[n].tok.slot == slot && tile_list[n].tok.seq == seq) return n;
     end
-    if (i < 0) fail("start of an unknown tile");
-    if (i < tiles_done) fail("start of a finished tile");
+    return -1;
+  endfunction
+
+  // block shapes started, width by height
+  bit shape_seen[int][int];
+
+  task automatic check_start(int l, hd_blk_t blk);
+    int i = tile_of_token(blk.slot, blk.seq);
+    int k = blk.index;
+    if (i < 0) fail("start of an unknown or finished tile");
     if (!tile_list[i].blk.exists(k)) fail("start of an unknown block");
     if (tile_list[i].started.exists(k))
       fail($sformatf("block %0d of tile %0d started twice", k, i));
     tile_list[i].started[k] = 1'b1;
+    shape_seen[blk.width][blk.height] = 1'b1;
     blocks_started++;
     if (i > tiles_done) overlap++;
     if (blk != tile_list[i].blk[k]) begin
@@ -599,11 +627,14 @@ module tb_cbsched #(
       $display("want %p", tile_list[i].blk[k]);
       fail("block descriptor mismatch");
     end
+    // rows at 2^xcb' words in memory and 2^xcb words in the lane buffer
     for (int r = 0; r < blk.height; r++) begin
       for (int c = 0; c < blk.width; c++) begin
         int word = (r << blk.xcb) + c;
-        if (lane_word(l, word) != mem_word(blk.coef_addr + 4 * word)) begin
-          $display("lane %0d block %0d word %0d", l, k, word);
+        int source = (r << tile_list[i].bands[tile_list[i].block_band[k]].xcb) + c;
+        if (lane_word(l, word) != mem_word(blk.coef_addr + 4 * source)) begin
+          $display("lane %0d block %0d %0dx%0d row %0d column %0d", l, k, blk.width, blk.height,
+                   r, c);
           fail("block buffer data mismatch");
         end
       end
@@ -611,13 +642,11 @@ module tb_cbsched #(
   endtask
 
   task automatic note_done(hd_blk_t blk, bit area);
-    for (int n = 0; n < tiles; n++) begin
-      if (tile_list[n].tok.slot == blk.slot && tile_list[n].tok.seq == blk.seq) begin
-        if (tile_list[n].completed.exists(blk.index)) fail("block completed twice");
-        tile_list[n].completed[blk.index] = 1'b1;
-        if (area) tile_list[n].area = 1'b1;
-      end
-    end
+    int n = tile_of_token(blk.slot, blk.seq);
+    if (n < 0) fail("completion of an unknown or finished tile");
+    if (tile_list[n].completed.exists(blk.index)) fail("block completed twice");
+    tile_list[n].completed[blk.index] = 1'b1;
+    if (area) tile_list[n].area = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -677,6 +706,7 @@ module tb_cbsched #(
     void'($value$plusargs("flush_at=%d", flush_at));
     void'($value$plusargs("flush_offered=%d", flush_offered));
     void'($value$plusargs("big_blocks=%d", big_blocks));
+    void'($value$plusargs("narrow=%d", narrow));
     void'($value$plusargs("early_release=%d", early_release));
     void'($value$plusargs("pipelined=%d", pipelined));
     void'($value$plusargs("walk_rows=%d", expect_walk_rows));
@@ -754,6 +784,14 @@ module tb_cbsched #(
     if (early_release && early_fills == 0)
       fail("no block was fetched while its lane finished another");
     if (pipelined && two_started == 0) fail("no lane held two started blocks");
+    if (narrow) begin
+      for (int w = 1; w <= 4; w++) begin
+        for (int h = 1; h <= 64; h++) begin
+          if (!shape_seen.exists(w) || !shape_seen[w].exists(h))
+            fail($sformatf("no %0d x %0d block started", w, h));
+        end
+      end
+    end
     if (expect_walk_rows && walk_rows == 0) fail("no block row was taken during its band walk");
     if (flush_offered && stale_taken != 1)
       fail("the address offered across the flush was not sent");
