@@ -800,6 +800,11 @@ module tb_cbsched #(
     $display("beats filled during coding %0d, starts with two blocks in a lane %0d", early_fills,
              two_started);
     $display("block rows taken during their band walk %0d", walk_rows);
+    begin
+      int four_comp_tiles = 0;
+      foreach (tile_list[i]) if (tile_list[i].job.ncomp == 3'(COMPS_MAX)) four_comp_tiles++;
+      $display("tiles of four components %0d", four_comp_tiles);
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -241,8 +241,8 @@ module tb_quant;
     int    xcb_max = 0;
     int    ycb_max = 0;
     t.job       = '0;
-    t.job.ncomp = 3'($urandom_range(1, 3));
-    t.job.mct   = (t.job.ncomp == 3) && ($urandom_range(0, 1) == 1);
+    t.job.ncomp = 3'($urandom_range(1, COMPS_MAX));
+    t.job.mct   = (t.job.ncomp >= 3) && ($urandom_range(0, 1) == 1);
     t.job.tx0   = $urandom_range(0, 200);
     t.job.ty0   = $urandom_range(0, 200);
     t.job.tx1   = t.job.tx0 + side_x;
@@ -838,11 +838,15 @@ module tb_quant;
     begin
       int roi_words = 0;
       int irreversible_comps = 0;
+      int four_comp_tiles = 0;
       foreach (expect_word[a]) if (expect_word[a][30]) roi_words++;
-      foreach (tile_queue[i])
-      for (int c = 0; c < tile_queue[i].job.ncomp; c++)
-      if (tile_queue[i].job.comp[c].irreversible) irreversible_comps++;
-      $display("ROI words %0d, irreversible components %0d", roi_words, irreversible_comps);
+      foreach (tile_queue[i]) begin
+        if (tile_queue[i].job.ncomp == 3'(COMPS_MAX)) four_comp_tiles++;
+        for (int c = 0; c < tile_queue[i].job.ncomp; c++)
+        if (tile_queue[i].job.comp[c].irreversible) irreversible_comps++;
+      end
+      $display("ROI words %0d, irreversible components %0d, tiles of four components %0d",
+               roi_words, irreversible_comps, four_comp_tiles);
     end
     $display("tiles %0d, block rows %0d, words %0d, cycles %0d", tiles, reports, word_row.num(),
              cycle);
