@@ -108,8 +108,10 @@ The descriptor fields follow from the tile as listed below.
      - Value
    * - ``index``
      - k, numbered as the encoder specification, section 1.1
-   * - ``width``, ``height``, ``xcb``
-     - Block size after clipping to the band, xcb'
+   * - ``width``, ``height``
+     - Block size after clipping to the band
+   * - ``xcb``
+     - Row stride exponent of the lane buffer, xcb' but at least 2
    * - ``mb``, ``log_weight``
      - Mb and W_b of the band
    * - ``roi_shift``, ``style``, ``irreversible``
@@ -138,11 +140,22 @@ been fetched, the block is read from the coefficient area into the lane's
 block buffer. A lane raises ``idle`` when its passes have finished reading
 the block buffer, so the next block is fetched while the MQ coder, the hull
 and the writer of the lane still finish the previous one, and a lane may
-hold two started blocks. Beat j
-of the block area goes to ``fill_addr`` j. A block as wide as its row stride,
-or with rows narrower than one beat, is read as one run of
-``ceil(height * 2^xcb' / 4)`` beats. A narrower block is read row by row,
+hold two started blocks.
+
+The lane reads row r of its buffer from beat r * 2^(xcb - 2), so every row
+must start on a beat. For xcb' of 2 or more, beat j of the block area goes to
+``fill_addr`` j. A block as wide as its row stride is read as one run of
+``height * 2^xcb' / 4`` beats, and a narrower block is read row by row,
 ``ceil(width / 4)`` beats a row, which skips the unused part of each row.
+
+A block with xcb' of 0 or 1 has its rows packed four or two to a beat in the
+coefficient area. It is read one beat a row: row r is a burst of one beat at
+the beat that holds it, its words are moved down to word 0, and it goes to
+``fill_addr`` r. The lane is given the descriptor with ``xcb`` 2, a row
+stride of one beat. Such a block of h rows costs h bursts, so with eight
+bursts outstanding its fetch takes about h / 8 read latencies. It occurs only
+with precincts one or two samples wide.
+
 Bursts are at most 16 beats and never cross a 4 KB boundary. Up to eight
 bursts are outstanding, which covers a 100-clock read latency with full
 bursts. The data goes straight to the lane buffer, which is always free, so
@@ -218,11 +231,11 @@ clocked property of one expression and again as a sequence for simulation.
 ===============
 
 The unit test in ``dv/unit/cbsched`` uses six stub lanes with random coding
-times, random report orders (each band's rows in order, bands interleaved)
+times, tiles of one to four components, random report orders (each band's rows in order, bands interleaved)
 and a read slave with a latency of 100 to 120 clocks. Up to nine tiles run
 back to back with three in flight. It checks that every block starts exactly
 once with the descriptor of a specification model, that the lane buffer holds
-the block's coefficients, that no block is read before its row was reported,
+the block's coefficients at the row stride of the descriptor's ``xcb``, that no block is read before its row was reported,
 burst alignment, length, the 4 KB rule and the outstanding limit, that tiles
 complete in order after all their blocks, and the area flag. Reset and flush
 are applied in the middle of traffic. The least-loaded rule and the
@@ -283,14 +296,20 @@ cbsched`` and pass. The results are listed below.
      - Reports every few clocks, at least one block row is expanded while
        its own tile's band walk still runs
      - pass
+   * - ``cbsched_narrow_s21``
+     - 64 tiles 7 samples wide and 1 to 64 rows high, four components with
+       xcb' of 0 to 3, so blocks 1 to 4 wide start at every height from 1
+       to 64
+     - pass
 
 The proofs of ``make formal-cbsched`` (k-induction, a bounded check of 22
-clocks and the cover task) were run with these changes and pass. They let a
-flush end with a read address still offered, which the fetch without the
-stale mark fails at depth 20. Their lane
-model starts one block at a time, so a lane with two started blocks is
-covered by ``cbsched_pipelined_s9`` only. This version of the unit has not
-been run at the top level.
+clocks and the cover task) were run with the one-beat-a-row fetch and pass.
+They let a flush end with a read address still offered, which the fetch
+without the stale mark fails at depth 20. Their lane model starts one block
+at a time, so a lane with two started blocks is covered by
+``cbsched_pipelined_s9`` only. Before the one-beat-a-row fetch,
+``cbsched_narrow_s21`` failed with a block buffer mismatch, and the other
+tests passed only because their model read the buffer at the packed stride.
 
 The suite builds the testbench with six lanes. Before the lane overlap and
 the dispatch during the band walk were added, the tests were also run with
