@@ -337,10 +337,19 @@ handshake. It passes on the design and kills M14.
 
 M21 sets the ``across`` count of an absent or empty band to all ones instead
 of zero. The count is read only under a set bit of ``down``, which is cleared
-in the same clock, so the product stays zero and the mutant is equivalent.
-An eqy proof of hd_cbsched_bands needs the walk state left unmatched and did
-not close at depth 40. M21 is listed as a known issue, which keeps it from
-failing the run while it stays visible.
+in the same clock, so the product stays zero and the mutant is believed
+equivalent, which also means that no test can kill it. It is not proved.
+``dv/formal/M21.eqy`` (``make equiv-M21``) runs eqy on hd_cbsched_bands. With
+the walk state matched, the partition of ``product`` takes ``state`` and
+``step`` as free inputs, and eqy finds a trace with ``step`` above 10 in the
+multiply state, where ``down[step]`` reads beyond the vector. That state is
+unreachable, so the configuration leaves ``state``, ``step``, ``across`` and
+``down`` unmatched. abc pdr then proves every partition but ``product``, which
+was still open when a 25-minute limit stopped it on a machine loaded about
+four times over. k-induction of depth 20 left even the ``box`` partitions
+undecided, because the unmatched walk states of the two sides can differ for
+ever on a trace without reset. M21 is listed as a known issue, which keeps it
+from failing the run while it stays visible.
 
 M37 sets the ``left`` output of ``hd_t2_fill`` to zero where a fill record
 was not applied. The output feeds only the bound checker's end-of-tile check

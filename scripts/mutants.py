@@ -250,16 +250,11 @@ def draw(count, control):
 # -----------------------------------------------------------------------------
 
 
-def run_one(row):
-    copy = WORK / row["id"]
-    for name in COPIED:
-        if (copy / name).exists():
-            shutil.rmtree(copy / name)
-        if (ROOT / name).exists():
-            shutil.copytree(ROOT / name, copy / name)
+def apply(row, copy):
+    # Returns False when the line is gone from the copy's file.
     target = copy / row["file"]
     if not target.exists():
-        return "line gone"
+        return False
     stamp = target.stat()
     lines = target.read_text().splitlines(keepends=True)
 
@@ -268,12 +263,24 @@ def run_one(row):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
         if len(matches) != 1:
-            return "line gone"
+            return False
         index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     os.utime(target, ns=(stamp.st_atime_ns, stamp.st_mtime_ns))
+    return True
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    for name in COPIED:
+        if (copy / name).exists():
+            shutil.rmtree(copy / name)
+        if (ROOT / name).exists():
+            shutil.copytree(ROOT / name, copy / name)
+    if not apply(row, copy):
+        return "line gone"
 
     # Coverage builds match the test builds, so ccache serves most of both
     proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "1",
@@ -339,20 +346,40 @@ def run(only, jobs):
     return 1 if [r for r in bad if r["id"] not in known] else 0
 
 
+def copy_rtl(only, dest):
+    # An unchanged rtl folder under gold and a mutated one under gate, for eqy
+    rows = [r for r in read_table() if r["id"] in only]
+    if len(rows) != len(only):
+        print("unknown mutant in %s" % ",".join(only))
+        return 1
+    for row in rows:
+        for side in ("gold", "gate"):
+            shutil.rmtree(dest / row["id"] / side, ignore_errors=True)
+            shutil.copytree(ROOT / "rtl", dest / row["id"] / side / "rtl")
+        if not apply(row, dest / row["id"] / "gate"):
+            print("%s: line gone" % row["id"])
+            return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run", "list"])
+    parser.add_argument("action", choices=["draw", "run", "list", "copy"])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--control", type=int, default=-1, help="control-logic rows of a draw")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     parser.add_argument("--coverage", action="store_true", help="build the copies as make test COVERAGE=1 does")
     parser.add_argument("--jobs", type=int, default=2, choices=range(1, 5))
+    parser.add_argument("--dest", default=str(ROOT / "build" / "equiv"),
+                        help="folder of the gold and gate copies made by copy")
     opts = parser.parse_args()
     global COVERAGE
     COVERAGE = opts.coverage
     if opts.action == "draw":
         draw(opts.count, opts.control)
         return 0
+    if opts.action == "copy":
+        return copy_rtl([o for o in opts.only.split(",") if o], pathlib.Path(opts.dest))
     if opts.action == "list":
         for unit, test, rel, number, kind, text in candidate_lines():
             print("%s:%d\t%s\t%s" % (rel, number, kind, text.strip()))
