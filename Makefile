@@ -139,6 +139,26 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(COVERAGE),--coverage)
 
 # -----------------------------------------------------------------------------
+# Equivalence proofs of surviving mutants (outside CI)
+# -----------------------------------------------------------------------------
+
+# Each mutant named in EQUIV has dv/formal/<id>.eqy. The unchanged and the
+# mutated rtl folders are copied side by side, and eqy must prove every
+# partition. M21 has a configuration too, but its proof has not finished.
+EQUIV := M38
+
+.PHONY: equiv
+equiv: $(addprefix equiv-,$(EQUIV))
+
+equiv-%:
+	@mkdir -p $(BUILD)/equiv
+	@echo "eqy: $*"
+	@python3 scripts/mutants.py copy --only $* --dest $(BUILD)/equiv
+	@cd $(BUILD)/equiv/$* && eqy -f -j $(JOBS) -d work $(CURDIR)/dv/formal/$*.eqy > eqy.log 2>&1 \
+	  || { tail -20 eqy.log; exit 1; }
+	@grep -E "DONE \(PASS" $(BUILD)/equiv/$*/eqy.log
+
+# -----------------------------------------------------------------------------
 # Synthesis and layout (outside CI)
 # -----------------------------------------------------------------------------
 
