@@ -18,7 +18,7 @@ PARAMS_default :=
 PARAMS_small   := -GNUM_CODERS=4 -GCB_MAX_LOG2=4 -GLEVELS_MAX=1
 PARAMS_mid     := -GNUM_CODERS=8 -GCB_MAX_LOG2=5 -GLEVELS_MAX=3
 
-.PHONY: all ci lint lint-verilator lint-slang test coverage perf elab formal mutants synth pnr tables clean
+.PHONY: all ci lint lint-verilator lint-slang test coverage perf elab formal mutants synth memories pnr tables clean
 
 all: ci
 
@@ -144,6 +144,11 @@ mutants:
 
 synth:
 	syn/synth.sh $(U)
+
+# Memory table and macro area budgets from an elaboration alone, in seconds
+# (B=small or B=mid for the other builds)
+memories:
+	python3 syn/memories.py $(PARAMS_$(or $(B),default))
 
 # One unit through the OpenROAD flow (U=quant by default)
 pnr:

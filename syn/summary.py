@@ -162,11 +162,44 @@ def timing(unit_dir):
 # Report
 # -----------------------------------------------------------------------------
 
+# -----------------------------------------------------------------------------
+# Memory table of syn/memories.py
+# -----------------------------------------------------------------------------
+
+def memory_table(build):
+    path = build / "memories.json"
+    try:
+        table = json.loads(path.read_text())
+        table["units"]
+    except (OSError, ValueError, KeyError) as error:
+        fail(f"unreadable memory table {path}: {error}")
+    return table
+
+
+def unit_memories(table, unit):
+    return table["units"].get(unit, {"memories": [], "macros": 0, "area_mm2": 0.0})
+
+
+def memory_report(unit, cells, flops, entry):
+    lines = [f"\n{unit}: {cells} cells, {flops} flops, {entry['macros']} macros, "
+             f"{entry['area_mm2']:.3f} mm2 of macros"]
+    if not entry["memories"]:
+        return "\n".join(lines)
+    lines.append(f"  {'memory':48} {'port':>4} {'depth':>6} {'width':>6}  {'macros chosen':30} "
+                 f"{'macros':>6} {'area um2':>10}")
+    for memory in entry["memories"]:
+        lines.append(f"  {memory['instance']:48} {memory['port']:>4} {memory['depth']:6} "
+                     f"{memory['width']:6}  {memory['mapping']:30} {memory['macros']:6} "
+                     f"{memory['area']:10.0f}")
+    return "\n".join(lines)
+
+
 build = Path(sys.argv[1])
 units = sys.argv[2:]
 problems = []
 rows = []
 sizes = {}
+memories = memory_table(build)
 
 for unit in units:
     if unit == "top":
@@ -182,6 +215,10 @@ for unit in units:
     _, start, end, slack, hold, depth = timing(unit_dir)
     if slack < 0:
         problems.append(f"{unit} has negative setup slack ({slack:.3f} ns)")
+    # The netlist must hold exactly the macros of the memory table.
+    expected = unit_memories(memories, unit)["macros"]
+    if macros != expected:
+        problems.append(f"{unit} holds {macros} macros, the memory table {expected}")
     rows.append((unit, cells, flops, macros, area, slack, hold, depth, start, end))
 
 print("Units, each synthesized once (cells are standard cells, macros excluded)")
@@ -193,6 +230,22 @@ for unit, cells, flops, macros, area, slack, hold, depth, start, end in rows:
 
 if "lane" in sizes and sizes["lane"][0] > LANE_BUDGET:
     problems.append(f"a lane holds {sizes['lane'][0]} cells against a budget of {LANE_BUDGET}")
+
+print("\nMemories by unit, macro areas from the PDK's LEF sizes")
+for unit, cells, flops, *_ in rows:
+    print(memory_report(unit, cells, flops, unit_memories(memories, unit)))
+
+print("\nMacro area against the budget (mm2, the lane row for one lane)")
+print(f"{'unit':10} {'macros':>6} {'area':>8} {'budget':>8}  result")
+for unit, *_ in rows:
+    entry = unit_memories(memories, unit)
+    budget = entry.get("budget_mm2")
+    verdict = "" if budget is None else ("pass" if entry["area_mm2"] <= budget else "FAIL")
+    budget_text = "" if budget is None else f"{budget:.2f}"
+    print(f"{unit:10} {entry['macros']:6} {entry['area_mm2']:8.3f} {budget_text:>8}  {verdict}")
+    if budget is not None and entry["area_mm2"] > budget:
+        problems.append(f"{unit} holds {entry['area_mm2']:.2f} mm2 of macros against a budget "
+                        f"of {budget} mm2")
 
 for unit in units:
     if unit == "lane":
@@ -221,6 +274,14 @@ if "top" in units:
     print(f"{'total':10} {'':5} {total[0]:9} {total[1]:8} {total[2]:6} {total[3] / 1e6:9.2f}")
     if total[0] > DESIGN_BUDGET:
         problems.append(f"the default build holds {total[0]} cells against a budget of {DESIGN_BUDGET}")
+    if total[2] != memories["macros"]:
+        problems.append(f"the default build holds {total[2]} macros, the memory table "
+                        f"{memories['macros']}")
+    print(f"\nDefault build macros: {memories['macros']}, {memories['area_mm2']:.2f} mm2 "
+          f"against a budget of {memories['budget_mm2']} mm2")
+    if memories["area_mm2"] > memories["budget_mm2"]:
+        problems.append(f"the default build holds {memories['area_mm2']:.2f} mm2 of macros "
+                        f"against a budget of {memories['budget_mm2']} mm2")
 
     text, start, end, slack, hold, depth = timing(top_dir)
     paths = re.findall(r"^path (-?[\d.eE+-]+) (\S+) (\S+)$", section(text, "paths"), re.M)
@@ -236,4 +297,4 @@ if "top" in units:
 if problems:
     for problem in problems:
         print(f"summary: {problem}", file=sys.stderr)
-    fail(f"{len(problems)} check(s) failed at {CLOCK_PERIOD} ns and the cell budgets")
+    fail(f"{len(problems)} check(s) failed at {CLOCK_PERIOD} ns and the cell and macro budgets")

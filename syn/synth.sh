@@ -105,6 +105,12 @@ else
     write_rtlil $build/elab.il" > /dev/null || fail "elaboration failed, see $build/elab.log"
 fi
 
+# The memory table comes from its own elaboration, which takes seconds. Its
+# exit status 1 only reports a missed macro budget, which the summary repeats.
+status=0
+python3 syn/memories.py --json "$build/memories.json" > "$build/memories.txt" 2>&1 || status=$?
+[ $status -le 1 ] || fail "no memory table, see $build/memories.txt"
+
 # -----------------------------------------------------------------------------
 # Unit synthesis and timing
 # -----------------------------------------------------------------------------

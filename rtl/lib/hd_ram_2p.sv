@@ -23,6 +23,12 @@ module hd_ram_2p #(
 `ifdef HD_MACROS
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam bit MAPPED = (WIDTH * DEPTH) > FLOP_BITS_MAX;
+
+`ifdef HD_MEMORY_TABLE
+  if (!MAPPED) begin : g_report
+    $info("hd_memory %m 2p depth %0d width %0d flops", DEPTH, WIDTH);
+  end
+`endif
 `else
   localparam bit MAPPED = 1'b0;
 `endif

@@ -25,11 +25,18 @@ module hd_ram_2p_macro #(
   localparam int unsigned CELL = hd_ram_macro_pkg::cheapest(1'b1, WIDTH, DEPTH);
   localparam int unsigned CELL_DEPTH = hd_ram_macro_pkg::shape(1'b1, CELL).depth;
   localparam int unsigned CELL_WIDTH = hd_ram_macro_pkg::shape(1'b1, CELL).width;
+  localparam int unsigned CELL_AREA = hd_ram_macro_pkg::shape(1'b1, CELL).area;
   localparam int unsigned CELL_ADDR_W = $clog2(CELL_DEPTH);
   localparam int unsigned COLS = (WIDTH + CELL_WIDTH - 1) / CELL_WIDTH;
   localparam int unsigned ROWS = (DEPTH + CELL_DEPTH - 1) / CELL_DEPTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * CELL_WIDTH;
+
+  // Memory table line for syn/memories.py, which Yosys cannot elaborate
+`ifdef HD_MEMORY_TABLE
+  $info("hd_memory %m 2p depth %0d width %0d macro %0dx%0d cols %0d rows %0d area %0d", DEPTH,
+        WIDTH, CELL_DEPTH, CELL_WIDTH, COLS, ROWS, CELL_AREA);
+`endif
 
   // ---------------------------------------------------------------------------
   // Address split and row select
