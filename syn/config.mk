@@ -26,7 +26,7 @@ export SYNTH_ARGS          = -noabc
 # SRAM macros
 # -----------------------------------------------------------------------------
 
-SRAM_NAMES := $(basename $(notdir $(wildcard $(SRAM_REF)/lef/RM_IHPSG13_*_bm_bist.lef)))
+SRAM_NAMES := $(basename $(notdir $(wildcard $(SRAM_REF)/lef/RM_IHPSG13_*.lef)))
 
 export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_NAMES),$(SRAM_REF)/lef/$(m).lef)
 export ADDITIONAL_GDS       = $(foreach m,$(SRAM_NAMES),$(SRAM_REF)/gds/$(m).gds)

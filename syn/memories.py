@@ -36,8 +36,9 @@ UNITS = {
     "u_b_wr_arb": "b_wr_arb",
 }
 
-LINE = re.compile(r"hd_memory (\S+) (1p|2p) depth (\d+) width (\d+) "
-                  r"(?:(flops)|macro (\d+)x(\d+) cols (\d+) rows (\d+) area (\d+))$")
+MEMORY = re.compile(r"hd_memory (\S+) (1p|2p|fifo) depth (\d+) width (\d+) (flops|macros)$")
+TILE = re.compile(r"hd_macro (\S+) (1p|2p) depth (\d+) width (\d+) "
+                  r"macro (\d+)x(\d+) cols (\d+) rows (\d+) area (\d+)$")
 
 
 def fail(message):
@@ -92,22 +93,31 @@ def elaborate(params):
 
 def memories(output, areas):
     found = {}
+    tiles = []
     for raw in output.splitlines():
-        if "hd_memory" not in raw:
+        marker = re.search(r"\bhd_(memory|macro) ", raw)
+        if not marker:
             continue
-        text = raw[raw.index("hd_memory"):].strip()
-        match = LINE.match(text)
+        text = raw[marker.start():].strip()
+        match = (MEMORY if marker.group(1) == "memory" else TILE).match(text)
         if not match:
             fail(f"unparsed line: {raw}")
-        path, kind, depth, width, flops = match.group(1, 2, 3, 4, 5)
-        # The wrapper instance owns every tile below its g_macro block.
-        wrapper = re.split(r"\.g_(?:macro|report)\b", path)[0]
-        entry = found.setdefault(wrapper, {"kind": kind, "depth": int(depth), "width": int(width),
-                                           "tiles": [], "flops": False})
-        if flops:
-            entry["flops"] = True
-            continue
-        cell_depth, cell_width, cols, rows, area = (int(v) for v in match.group(6, 7, 8, 9, 10))
+        if marker.group(1) == "memory":
+            path, kind, depth, width, mapping = match.group(1, 2, 3, 4, 5)
+            found[path] = {"kind": kind, "depth": int(depth), "width": int(width),
+                           "flops": mapping == "flops", "tiles": []}
+        else:
+            tiles.append(match)
+    if not found:
+        fail("no hd_memory line in the elaboration")
+
+    # A tile belongs to the wrapper instance above its g_macro block.
+    for match in sorted(tiles, key=lambda m: ".g_rest." in m.group(1)):
+        path, kind = match.group(1, 2)
+        wrapper = path.split(".g_macro.")[0]
+        if wrapper not in found or found[wrapper]["flops"]:
+            fail(f"macro tile {path} of no mapped wrapper")
+        cell_depth, cell_width, cols, rows, area = (int(v) for v in match.group(5, 6, 7, 8, 9))
         key = (kind, cell_depth, cell_width, True)
         if key not in areas:
             key = (kind, cell_depth, cell_width, False)
@@ -116,9 +126,10 @@ def memories(output, areas):
         name, lef_area = areas[key]
         if abs(lef_area - area) > 1.0:
             fail(f"{name}: area {area} in hd_ram_macro_pkg, {lef_area:.0f} in its LEF")
-        entry["tiles"].append((name, cell_depth, cell_width, cols * rows, lef_area))
-    if not found:
-        fail("no hd_memory line in the elaboration")
+        found[wrapper]["tiles"].append((name, cell_depth, cell_width, cols * rows, lef_area))
+    for path, entry in found.items():
+        if not entry["flops"] and not entry["tiles"]:
+            fail(f"{path} is mapped to no macro")
     return found
 
 
@@ -137,6 +148,10 @@ def unit_of(path):
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
+
+def natural(text):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", text)]
+
 
 def describe(entry):
     if entry["flops"]:
@@ -171,8 +186,9 @@ def report(found, lanes):
             fail(f"{len(lane_tables)} lanes hold memories, expected {lanes}")
         units["lane"] = lane_tables[first]
 
-    order = [u for u in UNITS.values() if u in units]
+    order = list(UNITS.values())
     problems = []
+    notes = []
     totals = []
     table = {}
     print("Memories by unit (macro areas from the PDK's LEF sizes, one lane shown)")
@@ -182,15 +198,22 @@ def report(found, lanes):
               f"{'macros chosen':30} {'macros':>6} {'area um2':>10}")
         unit_macros = 0
         unit_area = 0.0
-        for local in sorted(units[unit]):
+        table.setdefault(unit, {"memories": []})
+        for local in sorted(units.get(unit, {}), key=natural):
             entry = units[unit][local]
             text, count, area = describe(entry)
             bits = entry["depth"] * entry["width"]
+            # The flow refuses a larger array that Yosys infers as a memory,
+            # which a wrapper's array is and a FIFO's register vector is not.
             if entry["flops"] and bits > FLOP_BITS_MAX:
-                problems.append(f"{unit}.{local} keeps {bits} bits in flops")
+                message = f"{unit}.{local} keeps {bits} bits in flops"
+                if entry["kind"] == "fifo":
+                    notes.append(message)
+                else:
+                    problems.append(message)
             print(f"  {local:48} {entry['kind']:>4} {entry['depth']:6} {entry['width']:6} "
                   f"{bits:8}  {text:30} {count:6} {area:10.0f}")
-            table.setdefault(unit, {"memories": []})["memories"].append(
+            table[unit]["memories"].append(
                 {"instance": local, "port": entry["kind"], "depth": entry["depth"],
                  "width": entry["width"], "bits": bits, "mapping": text, "macros": count,
                  "area": area})
@@ -223,6 +246,8 @@ def report(found, lanes):
     if grand_area > TOTAL_BUDGET:
         problems.append(f"the build holds {grand_area:.2f} mm2 of macros against {TOTAL_BUDGET} mm2")
     print(f"{'total':10} {'':5} {grand_macros:7} {'':9} {grand_area:8.2f} {TOTAL_BUDGET:8.2f}  {verdict}")
+    for note in notes:
+        print(f"note: {note}")
     return problems, {"units": table, "macros": grand_macros, "area_mm2": grand_area,
                       "budget_mm2": TOTAL_BUDGET}
 

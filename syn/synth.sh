@@ -40,8 +40,8 @@ stdcell_lib=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow
 sram_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 [ -f "$stdcell_lib" ] || fail "missing $stdcell_lib"
 
-mapfile -t macro_libs < <(ls "$sram_dir"/RM_IHPSG13_*_bm_bist_slow_1p08V_125C.lib 2> /dev/null)
-[ ${#macro_libs[@]} -eq 25 ] || fail "expected 25 bit-masked SRAM macro libraries in $sram_dir"
+mapfile -t macro_libs < <(ls "$sram_dir"/RM_IHPSG13_*_slow_1p08V_125C.lib 2> /dev/null)
+[ ${#macro_libs[@]} -eq 28 ] || fail "expected 28 SRAM macro libraries in $sram_dir"
 
 stat_liberty="-liberty $stdcell_lib"
 read_macros=""

@@ -21,6 +21,10 @@ module hd_fifo #(
     output logic [CNT_W-1:0] count
 );
 
+`ifdef HD_MEMORY_TABLE
+  $info("hd_memory %m fifo depth %0d width %0d flops", DEPTH, WIDTH);
+`endif
+
   logic [DEPTH-1:0][WIDTH-1:0] store;
   logic [PTR_W-1:0]            rd_ptr;
   logic [PTR_W-1:0]            wr_ptr;

@@ -6,6 +6,8 @@
 module hd_ram_1p #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 1024,
+    // 0 where every write has a full mask, which allows macros without one
+    parameter  bit          MASKED = 1'b1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -17,20 +19,27 @@ module hd_ram_1p #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Arrays up to FLOP_BITS_MAX stay in flops. HD_MACROS is set by the
-  // synthesis scripts only, so simulation always runs the array below.
+  // HD_MACROS is set by the synthesis scripts only, so simulation always runs
+  // the array below. In synthesis hd_ram_macro_pkg keeps an array in flops
+  // where that is smaller than any tiling of macros.
 `ifdef HD_MACROS
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam bit MAPPED = (WIDTH * DEPTH) > FLOP_BITS_MAX;
-
-`ifdef HD_MEMORY_TABLE
-  if (!MAPPED) begin : g_report
-    $info("hd_memory %m 1p depth %0d width %0d flops", DEPTH, WIDTH);
-  end
-`endif
+  localparam hd_ram_macro_pkg::tiling_t TILING = hd_ram_macro_pkg::choose(
+      1'b0, MASKED, WIDTH, DEPTH
+  );
+  localparam bit MAPPED = !TILING.flops;
 `else
   localparam bit MAPPED = 1'b0;
 `endif
+
+`ifdef HD_MEMORY_TABLE
+  $info("hd_memory %m 1p depth %0d width %0d %s", DEPTH, WIDTH, MAPPED ? "macros" : "flops");
+`endif
+
+  // An unmasked wrapper writes whole words in simulation too, as the macros
+  // without a bit mask do.
+  logic [WIDTH-1:0] write_mask;
+
+  assign write_mask = MASKED ? wmask : '1;
 
   if (!MAPPED) begin : g_model
 
@@ -39,28 +48,51 @@ module hd_ram_1p #(
     always_ff @(posedge clk) begin
       if (en) begin
         if (we) begin
-          mem[addr] <= (mem[addr] & ~wmask) | (wdata & wmask);
+          mem[addr] <= (mem[addr] & ~write_mask) | (wdata & write_mask);
         end else begin
           rdata <= mem[addr];
         end
       end
     end
 
-  end else begin : g_macro
+  end
+
+`ifdef HD_MACROS
+  if (MAPPED) begin : g_macro
+
+    localparam int unsigned MAIN_W = hd_ram_macro_pkg::main_width(1'b0, TILING, WIDTH);
 
     hd_ram_1p_macro #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH(MAIN_W),
+        .DEPTH(DEPTH),
+        .CELL (TILING.main_cell)
     ) u_macro (
         .clk  (clk),
         .en   (en),
         .we   (we),
         .addr (addr),
-        .wdata(wdata),
-        .wmask(wmask),
-        .rdata(rdata)
+        .wdata(wdata[MAIN_W-1:0]),
+        .wmask(write_mask[MAIN_W-1:0]),
+        .rdata(rdata[MAIN_W-1:0])
     );
 
+    if (MAIN_W < WIDTH) begin : g_rest
+      hd_ram_1p_macro #(
+          .WIDTH(WIDTH - MAIN_W),
+          .DEPTH(DEPTH),
+          .CELL (TILING.rest_cell)
+      ) u_macro (
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata[WIDTH-1:MAIN_W]),
+          .wmask(write_mask[WIDTH-1:MAIN_W]),
+          .rdata(rdata[WIDTH-1:MAIN_W])
+      );
+    end
+
   end
+`endif
 
 endmodule

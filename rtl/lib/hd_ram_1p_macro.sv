@@ -6,6 +6,7 @@
 module hd_ram_1p_macro #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned CELL   = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -18,10 +19,9 @@ module hd_ram_1p_macro #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro choice
+  // Macro shape
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned CELL = hd_ram_macro_pkg::cheapest(1'b0, WIDTH, DEPTH);
   localparam int unsigned CELL_DEPTH = hd_ram_macro_pkg::shape(1'b0, CELL).depth;
   localparam int unsigned CELL_WIDTH = hd_ram_macro_pkg::shape(1'b0, CELL).width;
   localparam int unsigned CELL_AREA = hd_ram_macro_pkg::shape(1'b0, CELL).area;
@@ -33,7 +33,7 @@ module hd_ram_1p_macro #(
 
   // Memory table line for syn/memories.py, which Yosys cannot elaborate
 `ifdef HD_MEMORY_TABLE
-  $info("hd_memory %m 1p depth %0d width %0d macro %0dx%0d cols %0d rows %0d area %0d", DEPTH,
+  $info("hd_macro %m 1p depth %0d width %0d macro %0dx%0d cols %0d rows %0d area %0d", DEPTH,
         WIDTH, CELL_DEPTH, CELL_WIDTH, COLS, ROWS, CELL_AREA);
 `endif
 
@@ -436,6 +436,18 @@ module hd_ram_1p_macro #(
               .A_BIST_ADDR('0),
               .A_BIST_DIN ('0),
               .A_BIST_BM  ('0)
+          );
+        end
+        17: begin : g_cell
+          RM_IHPSG13_1P_8192x32_c4 u_cell (
+              .A_CLK (clk),
+              .A_MEN (cell_men),
+              .A_WEN (we),
+              .A_REN (~we),
+              .A_ADDR(cell_addr),
+              .A_DIN (wdata_pad[col*CELL_WIDTH+:CELL_WIDTH]),
+              .A_DLY (1'b1),
+              .A_DOUT(dout[row][col*CELL_WIDTH+:CELL_WIDTH])
           );
         end
       endcase

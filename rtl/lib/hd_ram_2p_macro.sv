@@ -6,6 +6,7 @@
 module hd_ram_2p_macro #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned CELL   = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -19,10 +20,9 @@ module hd_ram_2p_macro #(
 );
 
   // ---------------------------------------------------------------------------
-  // Macro choice
+  // Macro shape
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned CELL = hd_ram_macro_pkg::cheapest(1'b1, WIDTH, DEPTH);
   localparam int unsigned CELL_DEPTH = hd_ram_macro_pkg::shape(1'b1, CELL).depth;
   localparam int unsigned CELL_WIDTH = hd_ram_macro_pkg::shape(1'b1, CELL).width;
   localparam int unsigned CELL_AREA = hd_ram_macro_pkg::shape(1'b1, CELL).area;
@@ -34,7 +34,7 @@ module hd_ram_2p_macro #(
 
   // Memory table line for syn/memories.py, which Yosys cannot elaborate
 `ifdef HD_MEMORY_TABLE
-  $info("hd_memory %m 2p depth %0d width %0d macro %0dx%0d cols %0d rows %0d area %0d", DEPTH,
+  $info("hd_macro %m 2p depth %0d width %0d macro %0dx%0d cols %0d rows %0d area %0d", DEPTH,
         WIDTH, CELL_DEPTH, CELL_WIDTH, COLS, ROWS, CELL_AREA);
 `endif
 
@@ -396,6 +396,46 @@ module hd_ram_2p_macro #(
               .B_BIST_ADDR('0),
               .B_BIST_DIN ('0),
               .B_BIST_BM  ('0)
+          );
+        end
+        8: begin : g_cell
+          RM_IHPSG13_2P_64x22_c2 u_cell (
+              .A_CLK (clk),
+              .A_MEN (write_men),
+              .A_WEN (1'b1),
+              .A_REN (1'b0),
+              .A_ADDR(wr_cell_addr),
+              .A_DIN (wr_data_pad[col*CELL_WIDTH+:CELL_WIDTH]),
+              .A_DLY (1'b1),
+              .A_DOUT(),
+              .B_CLK (clk),
+              .B_MEN (read_men),
+              .B_WEN (1'b0),
+              .B_REN (1'b1),
+              .B_ADDR(rd_cell_addr),
+              .B_DIN ('0),
+              .B_DLY (1'b1),
+              .B_DOUT(dout[row][col*CELL_WIDTH+:CELL_WIDTH])
+          );
+        end
+        9: begin : g_cell
+          RM_IHPSG13_2P_64x32_c2 u_cell (
+              .A_CLK (clk),
+              .A_MEN (write_men),
+              .A_WEN (1'b1),
+              .A_REN (1'b0),
+              .A_ADDR(wr_cell_addr),
+              .A_DIN (wr_data_pad[col*CELL_WIDTH+:CELL_WIDTH]),
+              .A_DLY (1'b1),
+              .A_DOUT(),
+              .B_CLK (clk),
+              .B_MEN (read_men),
+              .B_WEN (1'b0),
+              .B_REN (1'b1),
+              .B_ADDR(rd_cell_addr),
+              .B_DIN ('0),
+              .B_DLY (1'b1),
+              .B_DOUT(dout[row][col*CELL_WIDTH+:CELL_WIDTH])
           );
         end
       endcase
