@@ -286,19 +286,24 @@ words, which is 3(Mb + s) - 2 at the largest Mb + s of 50.
      - Wrapper
      - Width
      - Content
-   * - Reports
-     - ``hd_ram_2p``
-     - 38
-     - Effective plane q and sum S_p of every pass
-   * - Hull stack
-     - ``hd_ram_2p``
-     - 136
-     - Pass, slope, length and cumulative distortion of each hull point
-       below the top
+   * - Hull memory
+     - ``hd_ram_1p``
+     - 174
+     - Effective plane q and sum S_p of every pass (38 bits), and beside it
+       the pass, slope, length and cumulative distortion of each hull point
+       below the top (136 bits)
    * - Table buffers, two
      - ``hd_ram_1p``
      - 42
      - Length, segment flag, hull flag and slope of every kept pass
+
+The reports and the hull stack share one word of the hull memory, written
+under a bit mask, because two separate memories of 148 words would each
+fill little of their macros. The memory serves one access a clock. The hull
+reads or writes the stack only in its decide and walk states, and a report
+waits (``dist_ready`` low) in those clocks, which never come two in a row. A
+length record waits while a report is offered, because taking it reads the
+report of its pass. The bound checker asserts that no two accesses meet.
 
 A table buffer is written only while its block is open and read only while
 it is sent, so one port is enough. The summary fields of each buffer (index,

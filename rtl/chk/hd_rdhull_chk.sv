@@ -19,6 +19,7 @@ module hd_rdhull_chk
     input logic           [    SLOPE_W-1:0] top_slope,
     input logic           [    SLOPE_W-1:0] new_slope,
     input logic           [$clog2(DEPTH):0] stack_size,
+    input logic           [            3:0] hull_requests,
     input logic                             dist_valid,
     input logic                             dist_ready,
     input logic           [     PASS_W-1:0] dist_pass,
@@ -41,6 +42,8 @@ module hd_rdhull_chk
   assert property (dist_valid && dist_ready |-> dist_pass == PASS_W'(dist_count));
   a_dist_room :
   assert property (dist_valid && dist_ready |-> dist_count < ($clog2(DEPTH) + 1)'(DEPTH));
+  a_hull_ram_one :
+  assert property ($onehot0(hull_requests));
   a_len_after_dist :
   assert property (take && !len_last |-> dist_count > (PASS_W + 1)'(len_pass));
 

@@ -110,6 +110,13 @@ module hd_rdhull
     logic [DIST_W-1:0]  sum;
   } dist_word_t;
 
+  // The hull stack and the distortion reports share one RAM word, the stack
+  // point and the report of one pass index side by side.
+  typedef struct packed {
+    hull_point_t point;
+    dist_word_t  report;
+  } hull_word_t;
+
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
@@ -122,6 +129,7 @@ module hd_rdhull
   logic                             len_dropped;
   logic                             len_term;
   logic                             dist_rd_en;
+  logic                             dist_wr_en;
   dist_word_t                       dist_rd_data;
   dist_word_t                       dist_wr_data;
   logic            [       D_W-1:0] dist_acc;
@@ -153,12 +161,19 @@ module hd_rdhull
   logic            [   SLOPE_W-1:0] slope_q;
   logic            [      RAM_AW:0] walk_hull;
 
-  // stack memory
+  // stack and distortion memory
   logic                             stack_rd_en;
   logic            [    RAM_AW-1:0] stack_rd_addr;
   hull_point_t                      stack_rd_data;
   logic                             stack_wr_en;
   logic            [    RAM_AW-1:0] stack_wr_addr;
+  logic                             stack_busy;
+  logic                             hull_en;
+  logic                             hull_we;
+  logic            [    RAM_AW-1:0] hull_addr;
+  hull_word_t                       hull_wdata;
+  hull_word_t                       hull_wmask;
+  hull_word_t                       hull_rdata;
 
   // table buffers
   logic                             fill_sel;
@@ -239,11 +254,15 @@ module hd_rdhull
 
   // Distortion reports are stored as they come, because the bit-plane coder
   // runs passes ahead of the lengths that the MQ coder can settle. A length
-  // is taken once the report of its pass is in.
-  assign dist_ready = 1'b1;
+  // is taken once the report of its pass is in. A report waits while the hull
+  // reads or writes the stack, and a length waits while a report is written,
+  // because both share the one-port RAM.
+  assign stack_busy = (state == ST_DECIDE) || (state == ST_WALK);
+  assign dist_ready = !stack_busy;
+  assign dist_wr_en = dist_valid && dist_ready;
   assign dist_wr_data.plane = dist_data.scale[PLANE_W-1:0];
   assign dist_wr_data.sum = dist_data.sum;
-  assign len_ready          = (state == ST_IDLE) && open && !start &&
+  assign len_ready          = (state == ST_IDLE) && open && !start && !dist_valid &&
       (len.last || (dist_count > (PASS_W + 1)'(len.pass.pass)));
   assign take = len_valid && len_ready;
   assign dist_rd_en = take && !len.last;
@@ -252,7 +271,7 @@ module hd_rdhull
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
       dist_count <= '0;
-    end else if (dist_valid) begin
+    end else if (dist_wr_en) begin
       dist_count <= dist_count + 1'b1;
     end
   end
@@ -588,35 +607,44 @@ module hd_rdhull
   assign overflow = send_head.overflow;
 
   // ---------------------------------------------------------------------------
-  // Memories
+  // Stack and distortion memory
   // ---------------------------------------------------------------------------
 
-  hd_ram_2p #(
-      .WIDTH($bits(hull_point_t)),
-      .DEPTH(DEPTH)
-  ) u_stack (
-      .clk    (clk),
-      .rd_en  (stack_rd_en),
-      .rd_addr(stack_rd_addr),
-      .rd_data(stack_rd_data),
-      .wr_en  (stack_wr_en),
-      .wr_addr(stack_wr_addr),
-      .wr_data(top),
-      .wr_mask('1)
-  );
+  // The hull states, a report write and a length take never meet in one
+  // clock, so a read always returns the word that its user asked for.
+  always_comb begin
+    hull_en           = stack_rd_en || stack_wr_en || dist_rd_en || dist_wr_en;
+    hull_we           = stack_wr_en || dist_wr_en;
+    hull_addr         = stack_rd_addr;
+    hull_wdata        = '0;
+    hull_wmask        = '0;
+    hull_wdata.point  = top;
+    hull_wdata.report = dist_wr_data;
+    if (stack_wr_en) begin
+      hull_addr        = stack_wr_addr;
+      hull_wmask.point = '1;
+    end else if (dist_wr_en) begin
+      hull_addr         = RAM_AW'(dist_count);
+      hull_wmask.report = '1;
+    end else if (dist_rd_en) begin
+      hull_addr = RAM_AW'(len.pass.pass);
+    end
+  end
 
-  hd_ram_2p #(
-      .WIDTH($bits(dist_word_t)),
+  assign stack_rd_data = hull_rdata.point;
+  assign dist_rd_data  = hull_rdata.report;
+
+  hd_ram_1p #(
+      .WIDTH($bits(hull_word_t)),
       .DEPTH(DEPTH)
-  ) u_dists (
-      .clk    (clk),
-      .rd_en  (dist_rd_en),
-      .rd_addr(RAM_AW'(len.pass.pass)),
-      .rd_data(dist_rd_data),
-      .wr_en  (dist_valid),
-      .wr_addr(RAM_AW'(dist_count)),
-      .wr_data(dist_wr_data),
-      .wr_mask('1)
+  ) u_hull (
+      .clk  (clk),
+      .en   (hull_en),
+      .we   (hull_we),
+      .addr (hull_addr),
+      .wdata(hull_wdata),
+      .wmask(hull_wmask),
+      .rdata(hull_rdata)
   );
 
 endmodule
