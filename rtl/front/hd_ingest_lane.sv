@@ -42,8 +42,9 @@ module hd_ingest_lane
   logic [AXI_DATA_W-1:0] rd_data;
 
   hd_ram_2p #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(DEPTH)
+      .WIDTH (AXI_DATA_W),
+      .DEPTH (DEPTH),
+      .MASKED(1'b0)
   ) u_buffer (
       .clk    (clk),
       .rd_en  (rd_en),
