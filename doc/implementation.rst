@@ -9,9 +9,10 @@ The encoder is implemented in the IHP SG13G2 130 nm process with its
 standard cells and SRAM macros. Every RAM of the design is an instance of
 ``hd_ram_1p`` or ``hd_ram_2p``. In simulation both wrappers hold a
 behavioural array. In synthesis the macro ``HD_MACROS`` is defined, and every
-wrapper whose array holds more than 4,096 bits is built from PDK macros
-instead. Smaller arrays stay in flops. Simulation never defines
-``HD_MACROS``, so every test runs the behavioural arrays.
+wrapper is built from the PDK macros of least area, or kept in flops where
+flops take less area still and the array holds at most 4,096 bits.
+Simulation never defines ``HD_MACROS``, so every test runs the behavioural
+arrays.
 
 ``make synth`` elaborates the whole encoder once, synthesizes each distinct
 unit to standard cells with its hierarchy kept, times each unit, and then
@@ -26,14 +27,19 @@ corners.
 2.1 Macro choice
 ----------------
 
-The wrappers use only the macros with a bit mask, so that the write mask of
-the wrapper drives ``A_BM`` directly. The one-port 8192x32 macro and the
-two-port 64x22 and 64x32 macros have no bit mask and are not used. For each
-wrapper the macro shape with the smallest total area is chosen, counting
-every macro of the tiled array, and the array is tiled in width and depth.
-The shapes, their areas and the choice are kept once, in
-``hd_ram_macro_pkg``, which both tiling modules use. The case arms of each
-tiling module follow the shape index of that package.
+For each wrapper the tiling of least total area is chosen from the macros
+below. A tiling is either one macro shape in as many columns as the width
+needs, or full columns of one shape with the remaining bits in columns of a
+second shape. Every column is as deep as the wrapper, in rows of macros.
+The array is kept in flops instead when it holds at most 4,096 bits, the
+limit of the layout flow, and its flops take no more area than that tiling.
+A flop bit is counted at 90 square microns, which was measured on arrays of
+1 to 1.6 kbit mapped to the slow standard cells (75 to 92 square microns
+with the write enables and the read multiplexer). On a tie one shape wins
+over two, and the shape listed first wins. The shapes, their areas from the
+LEF sizes, the flop figure and the choice are kept once, in
+``hd_ram_macro_pkg``, whose index order the case arms of the tiling modules
+follow.
 
 The macros that can be chosen are listed below.
 
@@ -41,22 +47,35 @@ The macros that can be chosen are listed below.
    :header-rows: 1
 
    * - Wrapper
-     - Macro shapes (words x bits)
+     - Macros with a bit mask (words x bits)
+     - Macros without a bit mask
    * - ``hd_ram_1p``
      - 64x64, 256x8/16/32/48/64, 512x8/16/32/64, 1024x8/16/32/64,
        2048x64, 4096x8/16
+     - 8192x32
    * - ``hd_ram_2p``
      - 256x8/16/32, 512x8/16/32, 1024x16/32
+     - 64x22, 64x32
+
+The write mask of a wrapper drives the bit mask of its macros. A macro
+without a bit mask is chosen only for a wrapper whose parameter ``MASKED``
+is 0, which its user sets where every write is a whole word. Such a wrapper
+ignores its write mask in simulation too, so a masked write to it fails the
+tests rather than only the silicon. ``MASKED`` is 1 by default.
 
 2.2 Tiling
 ----------
 
-The low address bits select the word in every macro and the high bits select
-the macro row. Only the selected row has ``A_MEN`` (or ``B_MEN``) asserted.
-The row of the last read is registered and selects the read data, so the
-output holds between reads as the behavioural array does. Unused upper data
-and mask bits of the last macro column are tied low. ``A_DLY`` is tied high
-as the macro datasheet requires, and every BIST input is tied low.
+``hd_ram_1p`` and ``hd_ram_2p`` instantiate one tiling module
+(``hd_ram_1p_macro``, ``hd_ram_2p_macro``) for the main columns and, where
+the tiling has a second shape, another for the upper bits (``g_rest``).
+Within a tiling module the low address bits select the word in every macro
+and the high bits select the macro row. Only the selected row has ``A_MEN``
+(or ``B_MEN``) asserted. The row of the last read is registered and selects
+the read data, so the output holds between reads as the behavioural array
+does. Unused upper data and mask bits of the last macro column are tied
+low. ``A_DLY`` is tied high as the macro datasheet requires, and every BIST
+input is tied low.
 
 ``hd_ram_1p`` drives port A of a one-port macro with ``A_REN`` set to the
 inverse of ``we``, so a write leaves the read data unchanged. ``hd_ram_2p``
@@ -70,83 +89,47 @@ returns the old word. This is the behaviour of the PDK's two-port model, and
 every caller forwards the new word itself. The macro datasheet does not
 specify a collision of its two ports, so the rule rests on the model.
 
-2.4 Mapped memories
--------------------
+2.4 Memory table and macro budget
+---------------------------------
 
-The memories of the default build that are mapped to macros are listed
-below. Every other wrapper instance holds 4,096 bits or fewer and is built
-from flops.
+``make memories`` lists every memory of the default build with its macros
+and checks the macro area of each unit against its budget, from an
+elaboration alone that takes a few seconds (``B=small`` and ``B=mid`` select
+the other builds). It elaborates ``hd_top`` with slang with ``HD_MACROS`` and
+``HD_MEMORY_TABLE`` defined. Under ``HD_MEMORY_TABLE`` every wrapper and
+``hd_fifo`` reports its instance path, depth, width and whether it is kept
+in flops, and every tiling module reports its macro shape and count.
+``syn/memories.py`` takes the area of each macro from the size in its LEF
+file under ``$PDK_ROOT`` and prints, for every unit, each memory with its
+port count, depth, width, macros and their area, then the macro area of
+every unit against its budget. Yosys cannot elaborate the report lines, so
+synthesis never defines ``HD_MEMORY_TABLE``.
+
+The macro budgets of the default build are listed below. The other units
+have no budget of their own and count towards the total.
 
 .. list-table::
    :header-rows: 1
 
-   * - Instance
-     - Count
-     - Bits x address bits
-     - Macro
-     - Macros each
-   * - ``g_lane[*].u_lane.u_bpc.g_bank[*].u_coef``
-     - 128
-     - 128 x 7
-     - 1P 256x64
-     - 2
-   * - ``g_lane[*].u_lane.u_rdhull.u_dists``
-     - 16
-     - 38 x 8
-     - 2P 256x16
-     - 3
-   * - ``g_lane[*].u_lane.u_rdhull.u_stack``
-     - 16
-     - 136 x 8
-     - 2P 256x32
+   * - Unit
+     - Macro area budget (mm²)
+   * - ``hd_lane``, each of sixteen
+     - 1.5
+   * - ``hd_rate``
+     - 8
+   * - ``hd_t2``
      - 5
-   * - ``u_ctrl.u_queue.u_desc_ram``
-     - 1
-     - 32 x 10
-     - 2P 1024x32
-     - 1
-   * - ``u_ingest.g_lane[*].u_lane.u_buffer``
-     - 3
-     - 128 x 6
-     - 2P 256x32
+   * - ``hd_dwt``
      - 4
-   * - ``u_dwt.u_lift`` line state and row buffer
-     - 7
-     - 64 x 10
-     - 2P 1024x32
-     - 2
-   * - ``u_quant.u_writer.g_bank[*].u_bank``
-     - 4
-     - 32 x 8
-     - 2P 256x32
-     - 1
-   * - ``u_cbsched.u_band_table``
-     - 1
-     - 35 x 8
-     - 2P 256x16
-     - 3
-   * - ``u_cbsched.u_blk_store``
-     - 1
-     - 196 x 5
-     - 2P 256x32
-     - 7
-   * - ``u_rate`` and ``u_t2`` block state (``u_engine.u_blocks``)
-     - 2
-     - 83 x 12
-     - 2P 1024x32
-     - 12
-   * - ``u_rate`` and ``u_t2`` tag-tree nodes (``u_engine.u_hdr.u_nodes``)
-     - 2
-     - 24 x 13
-     - 1P 4096x8
-     - 6
-   * - ``u_rate`` and ``u_t2`` segments (``u_engine.u_block.u_segments``)
-     - 2
-     - 32 x 8
-     - 2P 256x32
-     - 1
+   * - Default build
+     - 45
 
-Section 4.2 gives the number of macros in each unit as synthesized.
+The target fails when slang or the PDK is missing, when a report line is
+not understood, when a macro area in ``hd_ram_macro_pkg`` differs from its
+LEF, when the lanes differ, when a wrapper keeps more than 4,096 bits in
+flops and when a budget is missed. A FIFO of more than 4,096 bits is listed
+as a note only, because Yosys does not infer a memory from its register
+vector and the flow accepts it.
 
 3. Synthesis and timing
 =======================
@@ -207,13 +190,22 @@ and SRAM macros are counted apart, as the logic budget requires.
 The script fails when a tool, the PDK or a macro library is missing, when a
 unit fails to synthesize or time, when a report section or a statistics
 file is missing, when any unit or the assembled encoder has negative setup
-slack, and when a lane holds more than 60,000 cells or the default build more
-than 1.3 million. The results are in ``build/syn``, one folder a unit and
-``top`` for the assembled encoder, with ``summary.txt`` beside them. The
+slack, when a lane holds more than 60,000 cells or the default build more
+than 1.3 million, and when a macro budget of section 2.4 is missed. The
+results are in ``build/syn``, one folder a unit and ``top`` for the
+assembled encoder, with ``summary.txt`` beside them. The
 summary lists each unit with its worst setup path, the encoder by unit with
 the budget checks, and the worst setup path to each of the 40 worst
 endpoints of the assembled encoder. A unit whose timing model is missing
 fails the run.
+
+Every run also writes the memory table of ``make memories`` to
+``memories.txt`` and prints, for every unit, its cells, flops, macros and
+macro area followed by its memories, with the depth, width, macros chosen
+and macro area of each, and then the macro area of every unit against its
+budget. With ``top`` it gives the macro total of the default build against
+45 mm². The run fails when a unit's netlist holds another number of macros
+than its memory table, and when a macro budget is missed.
 
 Every unit folder holds ``subunits.txt``, the cells, flops, macros and area
 of every sub-unit of the unit, indented by level, with instances of a
@@ -581,6 +573,66 @@ encoder was not timed again from these two netlists.
      - 39,109
      - 0.53
      - -0.75
+
+4.7 Macro area
+--------------
+
+The area column of section 4.2 holds standard cells and macros together.
+The macro area alone, from ``make memories`` on the design after the lane's
+hull memories, the descriptor RAM and the ingest buffers were reshaped, is
+listed below by unit. Units without a row hold no macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Macro area (mm²)
+     - Budget (mm²)
+   * - ``hd_ctrl``
+     - 1
+     - 0.14
+     -
+   * - ``hd_ingest``
+     - 12
+     - 0.63
+     -
+   * - ``hd_dwt``
+     - 14
+     - 3.70
+     - 4
+   * - ``hd_quant``
+     - 4
+     - 0.39
+     -
+   * - ``hd_cbsched``
+     - 9
+     - 0.75
+     -
+   * - ``hd_lane``, sixteen
+     - 512
+     - 36.01 (2.25 each)
+     - 24 (1.5 each)
+   * - ``hd_rate``
+     - 152
+     - 25.00
+     - 8
+   * - ``hd_t2``
+     - 61
+     - 12.92
+     - 5
+   * - Total
+     - 765
+     - 79.54
+     - 45
+
+The lane, ``hd_rate``, ``hd_t2`` and the total miss their budgets. In a lane
+the coefficient banks of ``hd_bpc`` take 1.70 mm² and its stripe summary
+0.15 mm², against 0.40 mm² in ``hd_rdhull``. In ``hd_rate`` and ``hd_t2``
+most of the area is in two-port memories of 4,096 words (block state,
+slots, records and the level 0 tag-tree nodes), which cost about 8 square
+microns a bit against about 4 for the large one-port macros. Before the
+reshaping the same elaboration gave 901 macros and 90.04 mm².
 
 5. Layout
 =========
