@@ -40,8 +40,8 @@ stdcell_lib=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow
 sram_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 [ -f "$stdcell_lib" ] || fail "missing $stdcell_lib"
 
-mapfile -t macro_libs < <(ls "$sram_dir"/RM_IHPSG13_*_bm_bist_slow_1p08V_125C.lib 2> /dev/null)
-[ ${#macro_libs[@]} -eq 25 ] || fail "expected 25 bit-masked SRAM macro libraries in $sram_dir"
+mapfile -t macro_libs < <(ls "$sram_dir"/RM_IHPSG13_*_slow_1p08V_125C.lib 2> /dev/null)
+[ ${#macro_libs[@]} -eq 28 ] || fail "expected 28 SRAM macro libraries in $sram_dir"
 
 stat_liberty="-liberty $stdcell_lib"
 read_macros=""
@@ -104,6 +104,12 @@ else
     hierarchy -top hd_top; \
     write_rtlil $build/elab.il" > /dev/null || fail "elaboration failed, see $build/elab.log"
 fi
+
+# The memory table comes from its own elaboration, which takes seconds. Its
+# exit status 1 only reports a missed macro budget, which the summary repeats.
+status=0
+python3 syn/memories.py --json "$build/memories.json" > "$build/memories.txt" 2>&1 || status=$?
+[ $status -le 1 ] || fail "no memory table, see $build/memories.txt"
 
 # -----------------------------------------------------------------------------
 # Unit synthesis and timing
