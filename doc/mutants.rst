@@ -295,8 +295,8 @@ passed.
    * - M37
      - hd_t2
      - data
-     - t2
-     - survived
+     - t2_fill
+     - killed
    * - M38
      - hd_ctrl
      - data
@@ -308,7 +308,7 @@ passed.
      - ctrl_regs
      - killed
 
-In total 25 mutants are killed, two are waived and three survive.
+In total 26 mutants are killed, two are waived and two survive.
 
 5. Survivors
 ============
@@ -342,15 +342,22 @@ An eqy proof of hd_cbsched_bands needs the walk state left unmatched and did
 not close at depth 40. M21 is listed as a known issue, which keeps it from
 failing the run while it stays visible.
 
-M37 sets the ``left`` output of ``hd_t2_fill`` to zero where a fill record
-was not applied. The output feeds only the bound checker's end-of-tile check
-``a_fill_applied``, which no passing test can trip, so no test of the unit
-folder fails. M38 sets the SIZ depth of a component beyond the job's count
+M37 sets the ``left`` output of ``hd_t2_fill`` to zero where a record of a
+layer other than the last is left untaken. The output feeds only the bound
+checker's end-of-tile check ``a_fill_applied``, which no passing test of the
+t2 folder can trip. The test folder ``dv/unit/t2_fill`` drives the record
+queues alone. Each round sends random records, takes every one of them in a
+marking walk and expects ``left`` low, then walks again with the last record
+of a random layer left untaken and expects ``left`` high. It also checks
+every lookup, misses at blocks without a record and the overrun flag. Both
+tests pass on the design, and ``t2_fill`` kills M37.
+
+M38 sets the SIZ depth of a component beyond the job's count
 to all ones instead of zero in ``hd_ctrl_check``. That field is only
 compared with the main header's copy, which the same line sets, and a
 change of the component count is refused either way, so the mutant is
-believed equivalent. eqy was not run on either. Both are listed as known
-issues.
+believed equivalent. eqy was not run on it, and it is listed as a known
+issue.
 
 6. What Was Run
 ===============
@@ -388,6 +395,9 @@ The runs and their wall times on this team's shared eight-core machine
    * - M39, ``--jobs 1``
      - one mutant against the whole ``ctrl`` folder
      - 4.1 CPU-minutes
+   * - M37, ``--only M37 --jobs 1``
+     - one mutant against the ``t2_fill`` folder
+     - 0.3 CPU-minutes
 
 A run from a fresh clone compiles every copy, so it takes about as long as
 the first run, nearly all of it in Verilator builds. The eqy attempts on M01

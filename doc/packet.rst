@@ -690,6 +690,11 @@ initial state.
      - Random thresholds under 50% to 60% port B stalls and read latency up
        to 100 clocks, so that many pass-table reads are in flight
      - pass
+   * - ``t2_fill_queue_*``
+     - ``hd_t2_fill`` alone: random records of up to sixteen layers, every
+       lookup, misses at blocks without a record, ``left`` after a full walk
+       and after a walk that leaves a layer's last record, the overrun flag
+     - pass
    * - ``cs_rand_*``, ``cs_nostall_s3``
      - Random descriptors over several tiles, tile-part headers against the
        first tile, exact ``Psot``
