@@ -707,7 +707,9 @@ initial state.
      - pass
 
 The bound checkers assert that the real run produces the tile-part sizes of
-the final dry run and takes every fill record, that the head of the
+the final dry run and takes every fill record, that every block summary
+loaded at tile start gives a pass count whose entries fit the slot's pass
+table (16 + 8 bytes a pass within ``table_stride``), that the head of the
 read-ahead queue holds while it waits, and that a block step never offers a
 contribution while the engine sends an open, close or clear. ``hd_t2_coder_chk`` asserts
 the handshakes of the coder, that a clear never meets a tree operation in

@@ -37,7 +37,10 @@ bind hd_t2 hd_t2_chk u_chk (
     .step_turn   (u_engine.step_turn),
     .item_valid  (u_engine.item_valid),
     .item_ready  (u_engine.item_ready),
-    .item        (u_engine.item)
+    .item        (u_engine.item),
+    .load_valid  (u_engine.summary_valid),
+    .load_passes (u_engine.summary.passes),
+    .table_stride(u_engine.layout_q.table_stride)
 );
 
 bind hd_t2_coder hd_t2_coder_chk u_chk (

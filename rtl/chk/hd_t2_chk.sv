@@ -40,7 +40,10 @@ module hd_t2_chk
     input logic                               step_turn,
     input logic                               item_valid,
     input logic                               item_ready,
-    input hd_t2_item_t                        item
+    input hd_t2_item_t                        item,
+    input logic                               load_valid,
+    input logic        [    PASS_W-1:0]       load_passes,
+    input logic        [          23:0]       table_stride
 );
 
   default clocking cb @(posedge clk);
@@ -71,6 +74,12 @@ module hd_t2_chk
   // the allocation taken belongs to the job taken
   a_tok :
   assert property (start |-> job_tok == alloc_tok);
+
+  // A block's passes fit its pass table. A longer table overwrites the
+  // summary and first entries of the next block, and the two stages then
+  // disagree on its truncation points.
+  a_table_room :
+  assert property (load_valid |-> (24'(load_passes) << 3) + 24'd16 <= table_stride);
 
   // Real tile-parts have exactly the sizes of the dry run.
   a_dry_sizes :

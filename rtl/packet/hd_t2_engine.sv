@@ -213,6 +213,13 @@ module hd_t2_engine
   logic            [      31:0] packet_bytes;
 
   assign summary = hd_blk_summary_t'(fetch_data);
+
+  // checked against the pass-table size by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic summary_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign summary_valid = (state == ST_LOAD) && fetch_valid;
   assign fill_layer = it_layer[3:0];
   assign packet_bytes = hdr_bytes + body_bytes + (job_q.sop ? 32'd6 : 32'd0) +
                         (job_q.eph ? 32'd2 : 32'd0);
