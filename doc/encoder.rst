@@ -58,10 +58,13 @@ signedness and transform. Reversible components use the RCT of T.800
 
 * Y = floor((R + 2G + B) / 4), U = B - G, V = R - G
 
-Irreversible components use the ICT with the constants below, in Q14. The
-inputs are integers, and every output has the 9/7 word format of section 3.2
-(8 fraction bits), computed as (sum of c * x + 32) >>> 6, where >>> is an
-arithmetic shift.
+Irreversible components use the ICT with the constants below, in Q20 (20
+fraction bits). The inputs R, G and B are the level-shifted integers, at most
+16 bits signed. The three products and their sum are exact (38 bits signed
+suffice), and every output has the 9/7 word format of section 3.2 (8 fraction
+bits), computed as (c_R * R + c_G * G + c_B * B + 2048) >>> 12, where >>> is
+an arithmetic shift. The constants are T.800's ICT coefficients rounded to the
+nearest multiple of 2^-20, so the Cb row sums to -10 and not to zero.
 
 .. list-table::
    :header-rows: 1
@@ -71,17 +74,17 @@ arithmetic shift.
      - c_G
      - c_B
    * - Y
-     - 4899
-     - 9617
-     - 1868
+     - 313524
+     - 615514
+     - 119538
    * - Cb
-     - -2765
-     - -5427
-     - 8192
+     - -176947
+     - -347351
+     - 524288
    * - Cr
-     - 8192
-     - -6860
-     - -1332
+     - 524288
+     - -439028
+     - -85260
 
 A reversible component without MCT enters the transform as an integer; an
 irreversible one as x << 8.
@@ -114,36 +117,45 @@ case of 16-bit RCT input over five levels needs 26.
 3.2 Irreversible 9/7
 --------------------
 
-Words are 32 bits, signed, with 8 fraction bits. The lifting constants are in
-Q14, and every product is rounded as (c * (a + b) + 8192) >>> 14 before it is
-added.
+Words are 32 bits, signed, with 8 fraction bits. The lifting and scaling
+constants are in Q24 (24 fraction bits, 26 bits signed). A lifting step adds
+to each sample of one parity the rounded product of its constant c with the
+sum of the two neighbouring samples a and b of the other parity:
+
+* x += (c * (a + b) + 2^23) >>> 24
+
+The sum a + b is exact (33 bits signed) and so is the product (59 bits
+signed). After the four steps the even samples are scaled by 1/K and the odd
+samples by K/2, each as (c * x + 2^23) >>> 24. The steps and constants are
+listed below.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Constant
-     - Q14 value
+     - Q24 value
    * - 1 (odd samples)
      - alpha = -1.586134342
-     - -25987
+     - -26610918
    * - 2 (even samples)
      - beta = -0.052980118
-     - -868
+     - -888859
    * - 3 (odd samples)
      - gamma = 0.882911075
-     - 14466
+     - 14812790
    * - 4 (even samples)
      - delta = 0.443506852
-     - 7266
+     - 7440810
    * - scale low
      - 1/K = 0.812893066
-     - 13318
+     - 13638083
    * - scale high
      - K/2 = 0.615087052
-     - 10078
+     - 10319448
 
-The scaling products are rounded as (c * a + 8192) >>> 14. With this
+Nothing is saturated. For components of up to 16 bits every word stays below
+2^27 in magnitude over five levels, so no word and no sum wraps. With this
 normalization the nominal range of every band is the component precision, so
 R_b = B in the step size formula of section 4.
 
