@@ -25,11 +25,15 @@ module hd_dwt_lift
 );
 
   typedef logic signed [DWT_W-1:0] word_t;
-  typedef logic signed [DWT_W+17:0] product_t;
+  typedef logic signed [LIFT_PRODUCT_W-1:0] product_t;
 
   // 9/7 scaling product, rounded in the next stage as the lifting products are
   function automatic product_t scale_product(input word_t value, input logic high);
     return (high ? product_t'(SCALE_HIGH) : product_t'(SCALE_LOW)) * product_t'(value);
+  endfunction
+
+  function automatic word_t scale_round(input product_t product);
+    return word_t'((product + product_t'(LIFT_HALF)) >>> LIFT_FRACTION);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -144,7 +148,7 @@ module hd_dwt_lift
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       if (vt_beat.irreversible && !vt_beat.vsingle && !vt_beat.bypass) begin
-        vs_scaled[c] = word_t'((vt_product[c] + product_t'(8192)) >>> 14);
+        vs_scaled[c] = scale_round(vt_product[c]);
       end else begin
         vs_scaled[c] = vt_r[c];
       end
@@ -299,8 +303,8 @@ module hd_dwt_lift
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      s5_low  <= ht_scale ? word_t'((ht_low_product + product_t'(8192)) >>> 14) : ht_low;
-      s5_high <= ht_scale ? word_t'((ht_high_product + product_t'(8192)) >>> 14) : ht_high;
+      s5_low  <= ht_scale ? scale_round(ht_low_product) : ht_low;
+      s5_high <= ht_scale ? scale_round(ht_high_product) : ht_high;
     end
   end
 

@@ -46,15 +46,23 @@ package hd_dwt_pkg;
   localparam int unsigned LEVEL_W = 3;
 
   // ---------------------------------------------------------------------------
-  // Lifting constants in Q14
+  // Lifting constants in Q24
   // ---------------------------------------------------------------------------
 
-  localparam logic signed [15:0] LIFT_ALPHA = -16'sd25987;
-  localparam logic signed [15:0] LIFT_BETA = -16'sd868;
-  localparam logic signed [15:0] LIFT_GAMMA = 16'sd14466;
-  localparam logic signed [15:0] LIFT_DELTA = 16'sd7266;
-  localparam logic signed [15:0] SCALE_LOW = 16'sd13318;
-  localparam logic signed [15:0] SCALE_HIGH = 16'sd10078;
+  // Values as printed by scripts/dwt_width.py --constants, which also gives the
+  // reconstruction error of every candidate width.
+  localparam int unsigned LIFT_FRACTION = 24;
+  localparam int unsigned LIFT_CONST_W = 26;
+  localparam int unsigned LIFT_SUM_W = DWT_W + 2;
+  localparam int unsigned LIFT_PRODUCT_W = LIFT_SUM_W + LIFT_CONST_W;
+  localparam int unsigned LIFT_HALF = 1 << (LIFT_FRACTION - 1);
+
+  localparam logic signed [LIFT_CONST_W-1:0] LIFT_ALPHA = -26'sd26610918;
+  localparam logic signed [LIFT_CONST_W-1:0] LIFT_BETA = -26'sd888859;
+  localparam logic signed [LIFT_CONST_W-1:0] LIFT_GAMMA = 26'sd14812790;
+  localparam logic signed [LIFT_CONST_W-1:0] LIFT_DELTA = 26'sd7440810;
+  localparam logic signed [LIFT_CONST_W-1:0] SCALE_LOW = 26'sd13638083;
+  localparam logic signed [LIFT_CONST_W-1:0] SCALE_HIGH = 26'sd10319448;
 
   // ---------------------------------------------------------------------------
   // Vertical operations of one lifting pair

@@ -23,18 +23,18 @@ module hd_dwt_vpair
 );
 
   typedef logic signed [DWT_W-1:0] word_t;
-  typedef logic signed [DWT_W+1:0] wide_t;
-  typedef logic signed [DWT_W+17:0] product_t;
+  typedef logic signed [LIFT_SUM_W-1:0] wide_t;
+  typedef logic signed [LIFT_PRODUCT_W-1:0] product_t;
 
-  localparam logic signed [15:0] PREDICT = (PAIR == 0) ? LIFT_ALPHA : LIFT_GAMMA;
-  localparam logic signed [15:0] UPDATE = (PAIR == 0) ? LIFT_BETA : LIFT_DELTA;
+  localparam logic signed [LIFT_CONST_W-1:0] PREDICT = (PAIR == 0) ? LIFT_ALPHA : LIFT_GAMMA;
+  localparam logic signed [LIFT_CONST_W-1:0] UPDATE = (PAIR == 0) ? LIFT_BETA : LIFT_DELTA;
 
 
-  // Rounded Q14 product added to a base, in one three-input sum
+  // Rounded Q24 product added to a base, in one three-input sum
   function automatic word_t add_product(input word_t base, input product_t product);
     product_t sum;
-    sum = product + product_t'(8192) + (product_t'(base) <<< 14);
-    return word_t'(sum >>> 14);
+    sum = product + product_t'(LIFT_HALF) + (product_t'(base) <<< LIFT_FRACTION);
+    return word_t'(sum >>> LIFT_FRACTION);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -39,15 +39,24 @@ module hd_ingest_mix
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [DWT_W-1:0] word_t;
 
-  // ICT constants in Q14, rows Y, Cb, Cr and columns R, G, B
-  localparam logic signed [15:0] ICT[3][3] = '{
-      '{16'sd4899, 16'sd9617, 16'sd1868},
-      '{-16'sd2765, -16'sd5427, 16'sd8192},
-      '{16'sd8192, -16'sd6860, -16'sd1332}
+  // ICT constants in Q20, rows Y, Cb, Cr and columns R, G, B, as printed by
+  // scripts/dwt_width.py --constants
+  localparam int unsigned ICT_FRACTION = 20;
+  localparam int unsigned ICT_CONST_W = 21;
+  localparam int unsigned ICT_SUM_W = SAMPLE_W + ICT_CONST_W + 2;
+  localparam int unsigned ICT_SHIFT = ICT_FRACTION - DWT_FRAC;
+
+  typedef logic signed [ICT_CONST_W-1:0] ict_constant_t;
+  typedef logic signed [ICT_SUM_W-1:0] ict_sum_t;
+
+  localparam ict_constant_t ICT[3][3] = '{
+      '{21'sd313524, 21'sd615514, 21'sd119538},
+      '{-21'sd176947, -21'sd347351, 21'sd524288},
+      '{21'sd524288, -21'sd439028, -21'sd85260}
   };
 
-  function automatic logic signed [15:0] ict_constant(input logic [COMP_W-1:0] c,
-                                                      input logic [1:0] lane);
+  function automatic ict_constant_t ict_constant(input logic [COMP_W-1:0] c,
+                                                 input logic [1:0] lane);
     case (c)
       COMP_W'(0): return ICT[0][lane];
       COMP_W'(1): return ICT[1][lane];
@@ -243,7 +252,7 @@ module hd_ingest_mix
   logic                        s2_valid;
   beat_info_t                  s2_info;
   word_t      [1:0]            s2_plain;
-  word_t      [1:0][LANES-1:0] s2_product;
+  ict_sum_t   [1:0][LANES-1:0] s2_product;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -273,7 +282,8 @@ module hd_ingest_mix
           endcase
         end
         for (int s = 0; s < LANES; s++) begin
-          s2_product[i][s] <= word_t'(ict_constant(s1_info.comp, 2'(s))) * word_t'(s1_value[s][i]);
+          s2_product[i][s] <= ict_sum_t'(ict_constant(s1_info.comp, 2'(s))) *
+              ict_sum_t'(s1_value[s][i]);
         end
       end
     end
@@ -291,7 +301,8 @@ module hd_ingest_mix
     out_info = s2_info;
     for (int i = 0; i < 2; i++) begin
       if (s2_info.mct && s2_info.irreversible) begin
-        out_data[i] = (s2_product[i][0] + s2_product[i][1] + s2_product[i][2] + word_t'(32)) >>> 6;
+        out_data[i] = word_t'((s2_product[i][0] + s2_product[i][1] + s2_product[i][2]
+                               + ict_sum_t'(1 << (ICT_SHIFT - 1))) >>> ICT_SHIFT);
       end else begin
         out_data[i] = s2_plain[i];
       end

@@ -106,9 +106,9 @@ package tb_dwt_pkg;
       end
     endfunction
 
-    // Rounded Q14 product
-    static function int q14(longint c, longint value);
-      return int'((c * value + 8192) >>> 14);
+    // Rounded Q24 product
+    static function int q24(longint c, longint value);
+      return int'((c * value + (longint'(1) << 23)) >>> 24);
     endfunction
 
     // One-dimensional irreversible 9/7 analysis in place: the four lifting
@@ -123,26 +123,26 @@ package tb_dwt_pkg;
       for (int k = -PAD; k < n + PAD; k++) x[k+PAD] = signal[mirror(k, n)];
       for (int k = 1 - PAD; k < n + PAD - 1; k++) begin
         if (((first + k) & 1) == 1) begin
-          x[k+PAD] += q14(-25987, longint'(x[k+PAD-1]) + x[k+PAD+1]);
+          x[k+PAD] += q24(-26610918, longint'(x[k+PAD-1]) + x[k+PAD+1]);
         end
       end
       for (int k = 2 - PAD; k < n + PAD - 2; k++) begin
         if (((first + k) & 1) == 0) begin
-          x[k+PAD] += q14(-868, longint'(x[k+PAD-1]) + x[k+PAD+1]);
+          x[k+PAD] += q24(-888859, longint'(x[k+PAD-1]) + x[k+PAD+1]);
         end
       end
       for (int k = 3 - PAD; k < n + PAD - 3; k++) begin
         if (((first + k) & 1) == 1) begin
-          x[k+PAD] += q14(14466, longint'(x[k+PAD-1]) + x[k+PAD+1]);
+          x[k+PAD] += q24(14812790, longint'(x[k+PAD-1]) + x[k+PAD+1]);
         end
       end
       for (int k = 0; k < n; k++) begin
         if (((first + k) & 1) == 0) begin
-          x[k+PAD] += q14(7266, longint'(x[k+PAD-1]) + x[k+PAD+1]);
+          x[k+PAD] += q24(7440810, longint'(x[k+PAD-1]) + x[k+PAD+1]);
         end
       end
       for (int k = 0; k < n; k++) begin
-        signal[k] = q14(((first + k) & 1) ? 10078 : 13318, x[k+PAD]);
+        signal[k] = q24(((first + k) & 1) ? 10319448 : 13638083, x[k+PAD]);
       end
     endfunction
 

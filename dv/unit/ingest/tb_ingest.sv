@@ -192,6 +192,7 @@ module tb_ingest;
 
     function automatic int expected(int c, logic [31:0] x, logic [31:0] y);
       int r, g, b;
+      longint sum;
       if (!(mct && c < 3)) begin
         return irreversible[c] ? sample (c, x, y) * 256 : sample (c, x, y);
       end
@@ -205,11 +206,13 @@ module tb_ingest;
           default: return r - g;
         endcase
       end
+      // ICT in Q20 on 64-bit products
       case (c)
-        0: return (4899 * r + 9617 * g + 1868 * b + 32) >>> 6;
-        1: return (-2765 * r - 5427 * g + 8192 * b + 32) >>> 6;
-        default: return (8192 * r - 6860 * g - 1332 * b + 32) >>> 6;
+        0: sum = 313524 * longint'(r) + 615514 * longint'(g) + 119538 * longint'(b);
+        1: sum = -176947 * longint'(r) - 347351 * longint'(g) + 524288 * longint'(b);
+        default: sum = 524288 * longint'(r) - 439028 * longint'(g) - 85260 * longint'(b);
       endcase
+      return int'((sum + 2048) >>> 12);
     endfunction
   endclass
 
