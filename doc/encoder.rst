@@ -98,10 +98,10 @@ over the rows of the vertical result. Low rows give LL and HL, high rows LH
 and HH. A signal of length one passes unchanged if its first coordinate is
 even. At an odd coordinate it becomes 2x for 5/3, as T.800 F.3.7 gives, and
 stays x for 9/7, which is the same value under the normalization of
-section 3.2. Signals use
-whole-sample symmetric extension at both ends, with sample parity taken from
-the absolute coordinate, so an odd first coordinate starts with a high-pass
-sample [Tutorial III-E].
+section 3.2. A 9/7 signal of length one is not scaled at either parity.
+Signals use whole-sample symmetric extension at both ends, with sample parity
+taken from the absolute coordinate, so an odd first coordinate starts with a
+high-pass sample [Tutorial III-E].
 
 3.1 Reversible 5/3
 ------------------
