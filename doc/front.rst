@@ -177,16 +177,18 @@ the shifted samples of source components 0, 1 and 2.
      - x << 8
    * - 0 under MCT
      - floor((R + 2G + B) / 4)
-     - (4899 R + 9617 G + 1868 B + 32) >>> 6
+     - (313524 R + 615514 G + 119538 B + 2048) >>> 12
    * - 1 under MCT
      - B - G
-     - (-2765 R - 5427 G + 8192 B + 32) >>> 6
+     - (-176947 R - 347351 G + 524288 B + 2048) >>> 12
    * - 2 under MCT
      - R - G
-     - (8192 R - 6860 G - 1332 B + 32) >>> 6
+     - (524288 R - 439028 G - 85260 B + 2048) >>> 12
 
-Only the output of the component in progress is computed. The path is four
-stages deep (sample capture, level shift, RCT or ICT products, ICT sum) and
+The ICT constants are in Q20. Each product of an 18-bit sample with a 21-bit
+constant is kept whole, and the three products are summed on 41 bits before
+the rounding shift. Only the output of the component in progress is computed.
+The path is four stages deep (sample capture, level shift, RCT or ICT products, ICT sum) and
 ends in a four-entry queue that drives ``pix``. The stall of the path is
 registered and raised when the queue has fewer than two free entries.
 
@@ -255,7 +257,9 @@ and odd samples and computes a predict step on the odd samples, then an
 update step on the even samples. The 5/3 transform is one pair (A). The 9/7
 transform runs pair A with alpha and beta, then pair B with gamma and delta
 on the output of pair A, then scales low values by 1/K and high values by
-K/2. Every product is rounded as the encoder specification gives. The 5/3
+K/2. The constants are in Q24 and 26 bits wide. The sum of two neighbours
+(34 bits) is multiplied whole into a 60-bit product, which is rounded as the
+encoder specification gives. The 5/3
 rows pass pair B and the scaling stages unchanged, so both transforms see the
 same pipeline.
 
@@ -425,7 +429,282 @@ The input rate over a whole tile cannot pass 1.5 samples a clock with one
 engine at two samples a clock, because the deeper levels take a third of the
 engine's time. Short tiles pay more for the flush jobs of each level.
 
-3.8 Flush and reset
+3.8 Constant widths
+-------------------
+
+The lifting and scaling constants carry 24 fraction bits and the ICT
+constants 20. The widths were chosen with ``scripts/dwt_width.py``, which
+also prints the constants. It runs the specified fixed-point path (ICT, five
+levels of 9/7 on words with 8 fraction bits, the quantizer's reciprocal and
+shift) and a double-precision ICT and 9/7 model on the same images, and
+reconstructs both at the band midpoints with the exact double-precision
+inverse. The images are 128 x 128, a smooth field with noise and full-scale
+noise, at every precision from 1 to 16, signed and unsigned, with and
+without the ICT. The finest step of a band is 2^(B - eps_b) with eps_b the
+smaller of B + 16 and 30, the finest that the step exponent and plane
+limits allow with one guard bit. The quantities of each run are listed
+below, each the worst case over all images.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - Added
+     - Mean square difference between the two reconstructions before
+       rounding to integers, in square LSB
+   * - Floor loss
+     - 10 log10(1 + Added), the PSNR loss that the added error costs a
+       component whose double-model error is 1 square LSB, the smallest
+       error at which the testbench judges the 0.2 dB rule
+   * - Deviation
+     - Largest difference of one sample between the two reconstructions,
+       in LSB
+   * - Judged loss
+     - PSNR loss of the integer reconstruction against the double model's,
+       where the double model's error is at least 1 square LSB
+   * - Other loss
+     - The same loss on the other components, infinite where the double
+       model is lossless and the fixed-point path is not
+
+The error does not fall steadily with the width, because it depends on how
+close each constant lies to its rounded value. The results at the finest
+steps are listed below, with the other constants held at 28 fraction bits,
+which stands in for exact values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lifting bits
+     - ICT bits
+     - Added
+     - Floor loss (dB)
+     - Deviation
+     - Other loss (dB)
+   * - 14
+     - 28
+     - 6.199
+     - 8.57
+     - 13.56
+     - infinite
+   * - 15
+     - 28
+     - 1.292
+     - 3.60
+     - 2.72
+     - infinite
+   * - 16
+     - 28
+     - 13.962
+     - 11.75
+     - 9.70
+     - infinite
+   * - 17
+     - 28
+     - 2.351
+     - 5.25
+     - 3.96
+     - infinite
+   * - 18
+     - 28
+     - 5.266
+     - 7.97
+     - 5.31
+     - infinite
+   * - 19
+     - 28
+     - 0.390
+     - 1.43
+     - 1.54
+     - infinite
+   * - 20
+     - 28
+     - 0.123
+     - 0.50
+     - 0.84
+     - infinite
+   * - 21
+     - 28
+     - 0.060
+     - 0.25
+     - 0.57
+     - infinite
+   * - 22
+     - 28
+     - 0.0043
+     - 0.019
+     - 0.19
+     - 0
+   * - 23
+     - 28
+     - 0.0057
+     - 0.025
+     - 0.24
+     - 0
+   * - 24
+     - 28
+     - 0.0010
+     - 0.004
+     - 0.16
+     - 0
+   * - 25 to 28
+     - 28
+     - 0.0005 to 0.0006
+     - 0.002 to 0.003
+     - 0.17
+     - 0
+   * - 28
+     - 14
+     - 0.507
+     - 1.78
+     - 2.60
+     - infinite
+   * - 28
+     - 15
+     - 0.241
+     - 0.94
+     - 1.64
+     - infinite
+   * - 28
+     - 16
+     - 0.067
+     - 0.28
+     - 0.74
+     - infinite
+   * - 28
+     - 17
+     - 0.026
+     - 0.11
+     - 0.49
+     - 0
+   * - 28
+     - 18
+     - 0.0028
+     - 0.012
+     - 0.20
+     - 0
+   * - 28
+     - 19
+     - 0.0010
+     - 0.004
+     - 0.18
+     - 0
+   * - 28
+     - 20 to 24
+     - 0.0005 to 0.0006
+     - 0.002 to 0.003
+     - 0.17
+     - 0
+
+The chosen widths, 24 lifting bits and 20 ICT bits, were run at the finest
+steps and at coarser steps of the same size for every band. The results are
+listed below, with the previous widths of 14 bits for comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lifting and ICT bits
+     - Step
+     - Added
+     - Floor loss (dB)
+     - Deviation
+     - Judged loss (dB)
+     - Other loss (dB)
+   * - 14 and 14
+     - finest
+     - 7.109
+     - 9.09
+     - 13.56
+     - none judged
+     - infinite
+   * - 24 and 20
+     - finest
+     - 0.0009
+     - 0.004
+     - 0.18
+     - none judged
+     - 0
+   * - 24 and 20
+     - 2^-8
+     - 0.0012
+     - 0.005
+     - 0.23
+     - none judged
+     - 0
+   * - 24 and 20
+     - 2^-4
+     - 0.012
+     - 0.054
+     - 0.93
+     - none judged
+     - infinite
+   * - 24 and 20
+     - 2^-3
+     - 0.031
+     - 0.13
+     - 1.27
+     - none judged
+     - 4.44
+   * - 24 and 20
+     - 2^-2
+     - 0.074
+     - 0.31
+     - 2.16
+     - none judged
+     - 0.18
+   * - 24 and 20
+     - 2^-1
+     - 0.19
+     - 0.77
+     - 5.52
+     - 0.176
+     - 0.10
+   * - 24 and 20
+     - 1
+     - 0.53
+     - 1.86
+     - 6.47
+     - 0.098
+     - 0.0001
+   * - 24 and 20
+     - 4
+     - 4.48
+     - 7.39
+     - 28.5
+     - 0.032
+     - 0
+   * - 24 and 20
+     - 16
+     - 13.0
+     - 11.45
+     - 97.6
+     - 0.028
+     - 0
+   * - 24 and 20
+     - 64
+     - 131.5
+     - 21.22
+     - 281
+     - 0.007
+     - 0
+
+At the finest steps the added error is 0.0009 square LSB and no sample moves
+by more than 0.18 LSB, so every integer sample equals the double model's.
+The floor loss of 0.004 dB leaves a margin of 0.196 dB to the 0.2 dB rule.
+Fourteen bits leave samples up to 13.6 LSB apart on 16-bit components.
+
+From steps of about 2^-4 the 8 fraction bits of the word move a few
+coefficients across a quantizer threshold, and Added and Deviation measure
+those moves rather than the constants. Where the double model is nearly
+lossless, a few samples that differ by one change the PSNR by several
+decibels (4.44 dB at 2^-3), but such components lie below the judging
+threshold. The largest judged loss is 0.176 dB at a step of 2^-1 (a 13-bit
+signed smooth image under the ICT), a margin of 0.024 dB. It comes from
+threshold moves more than from the constants, because constants of 28 bits
+give 0.109 dB at that step. Twenty-two lifting bits give 0.22 dB at a step
+of 1, which is why 24 bits were chosen over 22.
+
+3.9 Flush and reset
 -------------------
 
 ``flush`` and ``rst_n`` clear the scheduler, the pipeline valid bits, the
