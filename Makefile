@@ -154,5 +154,10 @@ pnr:
 tables:
 	python3 scripts/gen_tables.py
 
+# Reconstruction error of the 9/7 and ICT constant widths against the double model
+.PHONY: widths
+widths:
+	python3 scripts/dwt_width.py
+
 clean:
 	rm -rf $(BUILD)

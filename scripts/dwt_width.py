@@ -5,6 +5,7 @@
 # =============================================================================
 import argparse
 import math
+import sys
 
 import numpy as np
 
@@ -20,6 +21,7 @@ EXACT = 28
 
 # Double-model error from which the 0.2 dB rule is judged, in square LSB
 JUDGED_ERROR = 1.0
+RULE_DB = 0.2
 
 # -----------------------------------------------------------------------------
 # Double-precision constants
@@ -278,6 +280,7 @@ def row(lift_fraction, ict_fraction, step_log2=None):
     print(f"{lift_fraction:6d} {ict_fraction:6d} {step:>8} {worst['added']:10.5f} "
           f"{floor:9.4f} {worst['deviation']:10.4f} {worst['judged']:8.4f} "
           f"{worst['unjudged']:9.4f} {worst['peak']:10d}")
+    return floor, worst["judged"]
 
 
 def print_constants(lift_fraction, ict_fraction):
@@ -311,9 +314,15 @@ def main():
     for fraction in args.ict:
         row(EXACT, fraction)
     row(14, 14)
-    row(lift_chosen, ict_chosen)
+
+    # The chosen widths must hold the rule at the finest steps and wherever it is judged
+    floor, judged = row(lift_chosen, ict_chosen)
     for step_log2 in args.steps:
-        row(lift_chosen, ict_chosen, step_log2)
+        judged = max(judged, row(lift_chosen, ict_chosen, step_log2)[1])
+    print(f"margin at the finest steps {RULE_DB - floor:.4f} dB, "
+          f"judged {RULE_DB - judged:.4f} dB")
+    if floor >= RULE_DB or judged >= RULE_DB:
+        sys.exit(1)
 
 
 if __name__ == "__main__":
