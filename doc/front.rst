@@ -394,6 +394,13 @@ same pipeline pass. The 448 kbit of the table is therefore the need of a
 1,024-wide 9/7 component with three words of state a step pair, not a
 duplication between the transforms.
 
+Each of the seven memories maps to two ``RM_IHPSG13_2P_1024x32`` macros side
+by side, fourteen macros of 0.264 mm² each. Their 3.70 mm² lie within the
+unit's budget of 4 mm² of SRAM macros (``make synth U=dwt``). The two-port
+macros store a bit in about 8 square micrometers, twice the area of the large
+one-port macros, because every memory is read and written for one column pair
+in the same clock.
+
 The state could be reduced only by holding fewer words a column. A schedule
 that keeps two words a pair (the last even sample with the predict of the
 pending odd sample folded in, and the last high value) would need four line
