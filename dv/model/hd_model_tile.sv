@@ -391,11 +391,16 @@ class hd_model_tile;
         planes[1][i] = b - g;
         planes[2][i] = r - g;
       end else begin
-        planes[0][i] = int'((longint'(4899) * r + longint'(9617) * g + longint'(1868) * b + 32) >>> 6);
-        planes[1][i] = int'((longint'(-2765) * r + longint'(-5427) * g + longint'(8192) * b + 32) >>> 6);
-        planes[2][i] = int'((longint'(8192) * r + longint'(-6860) * g + longint'(-1332) * b + 32) >>> 6);
+        planes[0][i] = ict_row(313524, 615514, 119538, r, g, b);
+        planes[1][i] = ict_row(-176947, -347351, 524288, r, g, b);
+        planes[2][i] = ict_row(524288, -439028, -85260, r, g, b);
       end
     end
+  endfunction
+
+  // One ICT output from Q20 constants, with 8 fraction bits
+  static function int ict_row(longint c_r, longint c_g, longint c_b, int r, int g, int b);
+    return int'((c_r * r + c_g * g + c_b * b + 2048) >>> 12);
   endfunction
 
   static function int mirror(int k, int n);
@@ -421,19 +426,23 @@ class hd_model_tile;
     for (int k = 0; k < n; k++)
     if (((start + k) & 1) == parity) begin
       sum  = longint'(x[mirror(k-1, n)]) + longint'(x[mirror(k+1, n)]);
-      x[k] = x[k] + int'((weight * sum + 8192) >>> 14);
+      x[k] = x[k] + int'((weight * sum + (longint'(1) << 23)) >>> 24);
     end
+  endfunction
+
+  static function int scale97(longint weight, int value);
+    return int'((weight * value + (longint'(1) << 23)) >>> 24);
   endfunction
 
   static function void lift97(ref int x[], input int start, input int n);
     if (n == 1) return;
-    lift_step97(x, start, n, 1, -25987);
-    lift_step97(x, start, n, 0, -868);
-    lift_step97(x, start, n, 1, 14466);
-    lift_step97(x, start, n, 0, 7266);
+    lift_step97(x, start, n, 1, -26610918);
+    lift_step97(x, start, n, 0, -888859);
+    lift_step97(x, start, n, 1, 14812790);
+    lift_step97(x, start, n, 0, 7440810);
     for (int k = 0; k < n; k++) begin
-      if (((start + k) & 1) == 0) x[k] = int'((longint'(13318) * x[k] + 8192) >>> 14);
-      else x[k] = int'((longint'(10078) * x[k] + 8192) >>> 14);
+      if (((start + k) & 1) == 0) x[k] = scale97(13638083, x[k]);
+      else x[k] = scale97(10319448, x[k]);
     end
   endfunction
 
