@@ -52,6 +52,15 @@ class hd_tb_dram_cfg;
   int                 stall_length      = 0;
   int                 slow_write_id     = -1;
   int                 slow_write_latency = 0;
+
+  // Hold window on one port, from hold_from up to hold_until (slave clocks):
+  // write responses of hold_write_id wait, and with hold_ready AWREADY and
+  // WREADY stay low
+  string              hold_port         = "";
+  longint             hold_from         = -1;
+  longint             hold_until        = -1;
+  int                 hold_write_id     = -1;
+  bit                 hold_ready;
   hd_tb_error_range_t errors       [$];
   hd_tb_error_trigger triggers     [$];
 
@@ -345,7 +354,9 @@ class hd_tb_axi_slave;
       hd_tb_burst burst = bursts[i];
       if (seen.exists(burst.id)) continue;
       seen[burst.id] = 1;
-      if ((!need_complete || burst.complete) && burst.due <= cycle) candidates.push_back(i);
+      if ((!need_complete || burst.complete) && burst.due <= cycle &&
+          !(need_complete && response_held(burst.id)))
+        candidates.push_back(i);
       if (cfg.strict_order) break;
     end
     if (candidates.size() == 0) return -1;
@@ -438,8 +449,8 @@ class hd_tb_axi_slave;
       end
 
       ar_ready = !cfg.frozen && rng.chance(cfg.ar_ready_pct);
-      aw_ready = !cfg.frozen && !write_stalled() && rng.chance(cfg.aw_ready_pct);
-      w_ready  = !cfg.frozen && !write_stalled() && rng.chance(cfg.w_ready_pct);
+      aw_ready = !cfg.frozen && !write_stalled() && !ready_held() && rng.chance(cfg.aw_ready_pct);
+      w_ready  = !cfg.frozen && !write_stalled() && !ready_held() && rng.chance(cfg.w_ready_pct);
       vif.cb.arready <= ar_ready;
       vif.cb.awready <= aw_ready;
       vif.cb.wready  <= w_ready;
@@ -460,6 +471,19 @@ class hd_tb_axi_slave;
   function bit write_stalled();
     if (cfg.stall_port != name || cfg.stall_period == 0) return 0;
     return (cycle % cfg.stall_period) < cfg.stall_length;
+  endfunction
+
+  function bit in_hold();
+    return cfg.hold_port == name && cfg.hold_from >= 0 && cycle >= cfg.hold_from &&
+        (cfg.hold_until < 0 || cycle < cfg.hold_until);
+  endfunction
+
+  function bit response_held(int id);
+    return in_hold() && id == cfg.hold_write_id;
+  endfunction
+
+  function bit ready_held();
+    return in_hold() && cfg.hold_ready;
   endfunction
 
   function int outstanding();

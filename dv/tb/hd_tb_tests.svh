@@ -865,24 +865,403 @@ class hd_tb_tests;
     end
   endtask
 
-  // Codestream write responses held for thousands of clocks while the next
-  // tiles are coded; lane writes must go on meanwhile
+  // Precincts one and two samples wide, so every code block of a band is one
+  // or two coefficients across, with no style flag, each flag alone and all
+  // six. Component 0 has the one-sample precincts and component 1 the
+  // two-sample ones.
+  task test_narrow_precincts();
+    hd_tb_job   base_jobs[$];
+    hd_tb_image images[$];
+    int         styles[8] = '{6'h00, 6'h01, 6'h02, 6'h04, 6'h08, 6'h10, 6'h20, 6'h3f};
+    env.init();
+    foreach (styles[i]) begin
+      hd_tb_job job = lossless_job($sformatf("narrow_%02h", styles[i]), 2, 12, 0, 2, 4, 4);
+      for (int c = 0; c < 2; c++) begin
+        job.comp[c].style = styles[i];
+        for (int r = 0; r < 6; r++) begin
+          job.comp[c].ppx[r] = (r == 0) ? c : c + 1;
+          job.comp[c].ppy[r] = (r == 0) ? 3 : 4;
+        end
+      end
+      one_tile(job, 2 * i + 1, i, 18, 13);
+      base_jobs.push_back(job);
+      images.push_back(env.gen.make_image(job, (i % 2) ? IMG_NOISE : IMG_SMOOTH, 40.0));
+    end
+    env.run_images(base_jobs, images);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // 9/7 accuracy
+  // ---------------------------------------------------------------------------
+
+  // 9/7 tiles from 8 to 16 bits at steps from a quarter of an LSB (at the
+  // band's gain) to eight LSBs, with and without ICT, judged against the
+  // double model. With model_only the model's own codestreams are decoded,
+  // so the rule is checked on the specification's arithmetic alone.
+  task test_lossy_accuracy(bit model_only);
+    int         precision[6] = '{16, 15, 14, 12, 8, 16};
+    int         comps    [6] = '{3, 1, 3, 1, 2, 1};
+    int         levels   [6] = '{4, 5, 5, 3, 2, 5};
+    int         finer    [6] = '{2, 0, -4, -3, -1, 1};
+    int         width    [6] = '{48, 40, 64, 32, 7, 64};
+    int         height   [6] = '{40, 24, 64, 32, 5, 48};
+    hd_tb_image_kind_e kind[6] = '{IMG_SMOOTH, IMG_NOISE, IMG_SMOOTH, IMG_BRIGHT, IMG_NOISE, IMG_EDGES};
+    hd_tb_job   base_jobs[$];
+    hd_tb_image images[$];
+    env.init();
+    foreach (precision[i]) begin
+      hd_tb_job job = lossless_job($sformatf("lossy_%0d", i), comps[i], precision[i], i % 2,
+                                   levels[i], 5, 4);
+      job.mct = comps[i] >= 3;
+      for (int c = 0; c < comps[i]; c++) begin
+        job.comp[c].irreversible = 1;
+        job.comp[c].guard = 3;
+        for (int b = 0; b < 16; b++) begin
+          job.comp[c].step_exp[b]  = precision[i] + hd_tb_random_job::band_gain(b) + finer[i];
+          job.comp[c].step_mant[b] = env.rng.range(0, 2047);
+        end
+      end
+      one_tile(job, 2 * i + 1, 3 * i, width[i], height[i]);
+      base_jobs.push_back(job);
+      images.push_back(env.gen.make_image(job, kind[i], precision[i] > 12 ? 400.0 : 12.0));
+    end
+    if (!model_only) begin
+      env.run_images(base_jobs, images);
+      return;
+    end
+    foreach (base_jobs[i]) model_decode(base_jobs[i], images[i]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  // Small jobs for the cover point bins that the constrained-random CI lines
+  // do not draw: ROI shift zero, shift at the largest Mb and Mb + s of 50,
+  // 1-bit signed samples, one component with MCT, sixteen layers, budgeted
+  // one and sixteen layers, and every progression with and without
+  // tile-part split. One component with MCT and PCRL with tile-part split
+  // are refused.
+  task test_cover_directed();
+    hd_tb_job   base_jobs[$];
+    hd_tb_image images[$];
+    hd_tb_job   job;
+    env.init();
+
+    // ROI shift zero on component 0 and at the largest Mb on component 1
+    job = lossless_job("cover_roi", 2, 8, 0, 1, 2, 2);
+    one_tile(job, 0, 0, 16, 16);
+    job.roi_enable = 4'b0001;
+    job.roi_rect[0] = '{0, 0, 8, 8};
+    job.comp[1].roi_shift = hd_tb_random_job::largest_mb(job, 1);
+    base_jobs.push_back(job);
+    images.push_back(env.gen.make_image(job, IMG_NOISE));
+
+    // Two guard bits give HH an Mb of 19 on 16-bit samples, so the largest
+    // shift of 31 reaches Mb + s = 50
+    job = lossless_job("cover_roi_planes_50", 1, 16, 0, 1, 3, 3);
+    one_tile(job, 0, 0, 16, 16);
+    job.roi_enable = 4'b0001;
+    job.roi_rect[0] = '{0, 0, 16, 8};
+    job.comp[0].roi_shift = 31;
+    base_jobs.push_back(job);
+    images.push_back(env.gen.make_image(job, IMG_NOISE));
+    hd_tb_report::info($sformatf("cover_roi_planes_50: largest Mb %0d, shift 31",
+                                 hd_tb_random_job::largest_mb(job, 0)));
+
+    job = lossless_job("cover_one_bit_signed", 1, 1, 1, 1, 2, 2);
+    one_tile(job, 1, 0, 12, 10);
+    base_jobs.push_back(job);
+    images.push_back(env.gen.make_image(job, IMG_NOISE));
+
+    job = lossless_job("cover_mct_one_comp", 1, 8, 0, 1, 3, 3);
+    job.mct = 1;
+    one_tile(job, 0, 0, 8, 8);
+    base_jobs.push_back(job);
+    images.push_back(env.gen.make_image(job, IMG_NOISE));
+
+    job = lossless_job("cover_layers_16", 1, 8, 0, 2, 3, 3);
+    job.layers = 16;
+    one_tile(job, 0, 0, 20, 20);
+    base_jobs.push_back(job);
+    images.push_back(env.gen.make_image(job, IMG_SMOOTH, 20.0));
+
+    for (int prog = 0; prog < 5; prog++)
+    for (int split = 0; split < 2; split++) begin
+      job = lossless_job($sformatf("cover_prog%0d_split%0d", prog, split), 2, 8, 0, 2, 2, 2);
+      job.prog = prog;
+      job.tp_split = split;
+      job.layers = 2;
+      one_tile(job, 0, 0, 16, 16);
+      base_jobs.push_back(job);
+      images.push_back(env.gen.make_image(job, IMG_SMOOTH, 20.0));
+    end
+    env.run_images(base_jobs, images);
+
+    // budgeted one and sixteen layers, the last of sixteen left open
+    for (int round = 0; round < 2; round++) begin
+      hd_tb_job   jobs[$];
+      hd_tb_entry entries[$];
+      hd_tb_image image;
+      longint     full;
+      job = lossless_job(round ? "cover_budget_16" : "cover_budget_1", 1, 8, 0, 2, 3, 3);
+      job.layers = round ? 16 : 1;
+      one_tile(job, 0, 0, 24, 24);
+      image = env.gen.make_image(job, IMG_SMOOTH, 20.0);
+      env.gen.place_image(job, image, env.mem);
+      env.gen.expand(job, jobs);
+      env.measure_full(jobs);
+      full = jobs[0].full_bytes[job.layers-1];
+      if (round == 0) jobs[0].budget[0] = int'(full * 3 / 5);
+      else for (int l = 0; l < 15; l++) jobs[0].budget[l] = int'(20 + full * (l + 1) / 16);
+      hd_tb_report::info($sformatf("%s: budgets %p, lossless %0d", job.name, jobs[0].budget, full));
+      env.run_jobs(jobs, entries);
+      env.scoreboard.decode_image(job.name, image, entries);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output hold
+  // ---------------------------------------------------------------------------
+
+  // Codestream write responses held 3,000 clocks each on a 2 x 2 tiled image.
+  // The tile in the packet stage keeps its slot until its last response, so
+  // the fourth tile may take no slot and read no pixel before then, and it
+  // must take the first tile's slot.
   task test_output_hold();
-    hd_tb_job job = lossless_job("output_hold", 3, 10, 0, 3, 4, 4);
-    int hold = 3000;
+    hd_tb_job   job = lossless_job("output_hold", 3, 10, 0, 3, 4, 4);
+    hd_tb_job   jobs[$];
+    hd_tb_entry entries[$];
+    hd_tb_image image;
+    int         hold = 3000;
+    longint     last_response = -1;
+    longint     last_coef_write[4] = '{-1, -1, -1, -1};
+    longint     first_coef_write[4] = '{-1, -1, -1, -1};
+    longint     pixel_reads[$];
+    longint     first_late_pixel = -1;
+    int         tile_slot[4] = '{-1, -1, -1, -1};
+    int         front = -1;
+    bit         done;
+
     env.init();
     void'($value$plusargs("output_hold=%d", hold));
     env.dram_cfg.slow_write_id = 16;
     env.dram_cfg.slow_write_latency = hold;
     job.mct = 1;
     env.gen.tiled(job, 40, 40, 2, 2);
-    env.run_image(job, env.gen.make_image(job, IMG_NOISE));
+    image = env.gen.make_image(job, IMG_NOISE);
+    env.gen.place_image(job, image, env.mem);
+    env.gen.expand(job, jobs);
+    if (jobs.size() != 4) begin
+      hd_tb_report::error($sformatf("output_hold needs four tiles, the image has %0d", jobs.size()));
+      return;
+    end
+
+    // A coefficient write to a new slot starts the next tile in the front
+    // stage. Pixel reads after the third tile's last coefficient write are
+    // the fourth tile's.
+    fork
+      begin
+        int writes[$];
+        while (!done) begin
+          @(env.b_vif.mon);
+          if (env.b_vif.mon.awvalid && env.b_vif.mon.awready && env.b_vif.mon.awid == 16)
+            writes.push_back(output_tile(jobs, env.b_vif.mon.awaddr));
+          if (env.b_vif.mon.bvalid && env.b_vif.mon.bready && env.b_vif.mon.bid == 16 &&
+              writes.size() > 0 && writes.pop_front() == 0)
+            last_response = env.cycle;
+        end
+      end
+      while (!done) begin
+        @(env.a_vif.mon);
+        if (env.a_vif.mon.awvalid && env.a_vif.mon.awready) begin
+          int slot = slot_of(env.a_vif.mon.awaddr);
+          if (slot >= 0 && (front < 0 || slot != tile_slot[front]) && front < 3) begin
+            front++;
+            tile_slot[front] = slot;
+            first_coef_write[front] = env.cycle;
+          end
+          if (slot >= 0) last_coef_write[front] = env.cycle;
+        end
+        if (env.a_vif.mon.arvalid && env.a_vif.mon.arready && slot_of(env.a_vif.mon.araddr) < 0 &&
+            front == 2)
+          pixel_reads.push_back(env.cycle);
+      end
+    join_none
+
+    hd_tb_report::info({"image ", job.describe(), $sformatf(" kind %s, 4 tiles", image.kind.name())});
+    env.run_jobs(jobs, entries);
+    done = 1;
+    env.scoreboard.decode_image(job.name, image, entries);
+
     hd_tb_report::info($sformatf(
-                       "%0d lane write bursts accepted while a codestream response was held",
-                       env.b_slave.overlap_writes
+                       "slots %p, first coefficient writes %p, last %p, last codestream response of tile 0 at %0d",
+                       tile_slot,
+                       first_coef_write,
+                       last_coef_write,
+                       last_response
                        ));
-    if (env.b_slave.overlap_writes == 0)
-      hd_tb_report::error("no lane wrote while the codestream writer was held");
+    foreach (pixel_reads[i])
+    if (pixel_reads[i] > last_coef_write[2] && first_late_pixel < 0) first_late_pixel = pixel_reads[i];
+    if (front != 3 || last_response < 0) begin
+      hd_tb_report::error("output_hold: the four tiles and the held responses were not all seen");
+      return;
+    end
+    if (first_coef_write[1] > last_response || first_coef_write[2] > last_response)
+      hd_tb_report::error("output_hold: the hold ended before the second and third tiles took their slots");
+    if (first_coef_write[3] <= last_response)
+      hd_tb_report::error($sformatf(
+                          "output_hold: the fourth tile wrote coefficients at clock %0d, before the last codestream response of tile 0 at %0d",
+                          first_coef_write[3],
+                          last_response
+                          ));
+    if (first_late_pixel >= 0 && first_late_pixel <= last_response)
+      hd_tb_report::error($sformatf(
+                          "output_hold: a pixel read at clock %0d, after the third tile's coefficients and before the last codestream response of tile 0 at %0d",
+                          first_late_pixel,
+                          last_response
+                          ));
+    if (tile_slot[3] != tile_slot[0])
+      hd_tb_report::error($sformatf("output_hold: the fourth tile took slot %0d, not the first tile's slot %0d",
+                                    tile_slot[3], tile_slot[0]));
+  endtask
+
+  // Port B held for 5,000 clocks while a 256 x 256 three-component tile is
+  // coded: its codestream write responses (ID 16), or AWREADY and WREADY
+  // with hold_ready. The hold starts at the first codestream write of a small
+  // first tile and ends 5,000 clocks after the large tile's first block
+  // fetch or the start, whichever is later, and the lanes' traffic is counted
+  // in those 5,000 clocks.
+  task test_corner_output_hold(bit hold_ready);
+    string      name = hold_ready ? "hold_ready" : "hold_response";
+    hd_tb_job   small_job = lossless_job({name, "_small"}, 3, 12, 0, 3, 5, 5);
+    hd_tb_job   large_job = lossless_job({name, "_large"}, 3, 8, 0, 2, 5, 5);
+    hd_tb_job   base_jobs[$];
+    hd_tb_image images[$];
+    int         length = 5000;
+    int         small_slot = -1;
+    longint     coding_start = -1;
+    longint     window_start = -1;
+    longint     window_end = -1;
+    int         lane_writes[16];
+    int         late_writes = 0;
+    int         fetches = 0;
+    int         late_fetches = 0;
+    longint     last_fetch = -1;
+    int         port_b_writes = 0;
+    int         held_responses = 0;
+    int         after_writes = 0;
+    int         lanes_writing = 0;
+    string      counts = "";
+    bit         done;
+
+    env.init();
+    small_job.mct = 1;
+    large_job.mct = 1;
+    one_tile(small_job, 0, 0, 64, 64);
+    one_tile(large_job, 0, 0, 256, 256);
+    base_jobs.push_back(small_job);
+    base_jobs.push_back(large_job);
+    images.push_back(env.gen.make_image(small_job, IMG_NOISE));
+    images.push_back(env.gen.make_image(large_job, IMG_SMOOTH, 8.0));
+    env.dram_cfg.hold_port = "b";
+    env.dram_cfg.hold_write_id = hold_ready ? -1 : 16;
+    env.dram_cfg.hold_ready = hold_ready;
+    foreach (lane_writes[i]) lane_writes[i] = 0;
+
+    fork
+      // start and end of the hold
+      while (!done) begin
+        @(env.b_vif.mon);
+        if (env.dram_cfg.hold_from < 0 && env.b_vif.mon.awvalid && env.b_vif.mon.awready &&
+            env.b_vif.mon.awid == 16) begin
+          env.dram_cfg.hold_from = env.b_slave.cycle + 1;
+          hd_tb_report::info($sformatf("port B hold from clock %0d", env.cycle));
+        end
+        if (window_start < 0 && env.dram_cfg.hold_from >= 0 && coding_start >= 0) begin
+          window_start = env.cycle;
+          window_end = env.cycle + length;
+          env.dram_cfg.hold_until = env.b_slave.cycle + length;
+          hd_tb_report::info($sformatf("large tile coding from clock %0d, hold until clock %0d",
+                                       coding_start, window_end));
+        end
+      end
+
+      // block fetches on port A
+      while (!done) begin
+        @(env.a_vif.mon);
+        if (env.a_vif.mon.arvalid && env.a_vif.mon.arready && env.a_vif.mon.arid == 1) begin
+          int slot = slot_of(env.a_vif.mon.araddr);
+          if (small_slot < 0) small_slot = slot;
+          else if (slot != small_slot && coding_start < 0) coding_start = env.cycle;
+          if (window_start >= 0 && env.cycle > window_start && env.cycle < window_end) begin
+            fetches++;
+            last_fetch = env.cycle;
+            if (env.cycle >= window_end - 1000) late_fetches++;
+          end
+        end
+      end
+
+      // lane writes and codestream responses on port B
+      while (!done) begin
+        @(env.b_vif.mon);
+        if (window_start >= 0 && env.cycle > window_start + 2 && env.cycle < window_end) begin
+          if (env.b_vif.mon.awvalid && env.b_vif.mon.awready) begin
+            port_b_writes++;
+            if (env.b_vif.mon.awid < 16) begin
+              lane_writes[env.b_vif.mon.awid]++;
+              if (env.cycle >= window_end - 1000) late_writes++;
+            end
+          end
+          if (env.b_vif.mon.wvalid && env.b_vif.mon.wready && hold_ready) port_b_writes++;
+          if (env.b_vif.mon.bvalid && env.b_vif.mon.bready && env.b_vif.mon.bid == 16)
+            held_responses++;
+        end
+        if (window_end >= 0 && env.cycle >= window_end && env.cycle < window_end + length &&
+            env.b_vif.mon.awvalid && env.b_vif.mon.awready && env.b_vif.mon.awid < 16)
+          after_writes++;
+      end
+    join_none
+
+    env.run_images(base_jobs, images);
+    done = 1;
+
+    foreach (lane_writes[i]) begin
+      counts = {counts, $sformatf(" %0d", lane_writes[i])};
+      if (lane_writes[i] > 0) lanes_writing++;
+    end
+    hd_tb_report::info($sformatf(
+                       "%s: in the %0d held clocks, lane write bursts by ID%s (%0d lanes, %0d in the last 1,000 clocks), block fetches %0d (%0d in the last 1,000 clocks, last at clock %0d); lane write bursts in the %0d clocks after %0d",
+                       name,
+                       length,
+                       counts,
+                       lanes_writing,
+                       late_writes,
+                       fetches,
+                       late_fetches,
+                       last_fetch,
+                       length,
+                       after_writes
+                       ));
+    if (window_start < 0) begin
+      hd_tb_report::error({name, ": the hold never met the large tile in the coding stage"});
+      return;
+    end
+    if (fetches == 0 || late_fetches == 0)
+      hd_tb_report::error({name, ": the lanes stopped taking blocks during the hold"});
+    if (hold_ready) begin
+      if (port_b_writes != 0)
+        hd_tb_report::error($sformatf("%s: %0d port B write handshakes while AWREADY and WREADY were held",
+                                      name, port_b_writes));
+      if (after_writes == 0)
+        hd_tb_report::error({name, ": no lane wrote after the hold"});
+    end else begin
+      if (held_responses != 0)
+        hd_tb_report::error($sformatf("%s: %0d codestream responses inside the hold", name,
+                                      held_responses));
+      if (late_writes == 0 || lanes_writing == 0)
+        hd_tb_report::error({name, ": the lanes stopped writing during the hold"});
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1256,6 +1635,12 @@ class hd_tb_tests;
       "corner_roi_planes": test_corner_roi_planes();
       "corner_tiny_budget": test_corner_tiny_budget();
       "output_hold":       test_output_hold();
+      "corner_output_hold": test_corner_output_hold(0);
+      "narrow_precincts":  test_narrow_precincts();
+      "lossy_accuracy":    test_lossy_accuracy(0);
+      "model_lossy_accuracy": test_lossy_accuracy(1);
+      "cover_directed":    test_cover_directed();
+      "corner_output_ready": test_corner_output_hold(1);
       default:             run_extra(name);
     endcase
     env.wait_cycles(20);
