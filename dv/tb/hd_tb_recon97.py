@@ -21,13 +21,6 @@ ICT = np.array([[0.299, 0.587, 0.114],
                 [0.5, -0.418688, -0.081312]])
 
 LIMIT_DB = 0.2
-
-# The rule is judged where quantization decides the error: at least 256
-# samples, and a double-model error of at least one LSB squared, twelve
-# times the output rounding error. Below that the decoders' own arithmetic
-# decides it (ffmpeg and OpenJPEG differ by more than 2 dB near 90 dB).
-JUDGE_SAMPLES = 256
-JUDGE_MSE = 1.0
 EXTEND = 8
 
 
@@ -355,21 +348,22 @@ def main():
             margin = math.inf
         else:
             margin = abs(decoded_db - model_db)
+        # A component that the double model reconstructs exactly has no
+        # PSNR to compare with, so it is the only one left out
         verdict = "ok"
         judged = 0
-        if samples < JUDGE_SAMPLES:
-            verdict = "not judged, %d samples" % samples
-        elif model_mse < JUDGE_MSE:
-            verdict = "not judged, model error %.3f LSB^2" % model_mse
+        if model_mse == 0.0:
+            verdict = "not judged, no double-model error"
         else:
             judged = 1
             worst = max(worst, margin)
             if margin > LIMIT_DB:
                 verdict = "FAIL"
                 failed = True
-        print("RECON97 %s comp %d %s: %d-bit, %d samples, %s %.3f dB, model %.3f dB, "
-              "difference %.3f dB, %s" % (opts.name, c, opts.decoder, comp.precision, samples,
-                                          opts.decoder, decoded_db, model_db, margin, verdict))
+        print("RECON97 %s comp %d %s: %d-bit, %d samples, %s %.3f dB, model %.3f dB "
+              "(%.4f LSB^2), difference %.3f dB, margin %.3f dB, %s"
+              % (opts.name, c, opts.decoder, comp.precision, samples, opts.decoder, decoded_db,
+                 model_db, model_mse, margin, LIMIT_DB - margin, verdict))
         results.append("%d %d %.4f %.3f %.3f\n" % (c, judged, min(margin, 999.0),
                                                    min(decoded_db, 999.0), min(model_db, 999.0)))
 
