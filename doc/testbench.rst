@@ -263,21 +263,18 @@ matrix and its exact inverse, the 9/7 lifting with whole-sample symmetric
 extension at absolute coordinates and the normalization of the encoder
 specification, the deadzone quantizer at each band's step, and midpoint
 reconstruction, which both decoders use. PSNR is taken per component
-against a peak of 2^B - 1. The 0.2 dB rule is judged where quantization
-decides the error: on components of at least 256 samples whose double-model
-error is at least one LSB squared, twelve times the error of rounding the
-output to integers. Below that, the decoders' own arithmetic decides the
-result (on one 14-bit near-lossless case ffmpeg and OpenJPEG differ by
-2.3 dB from each other near 86 dB), and on a few samples one rounding step
-moves the PSNR by more than 0.2 dB. Such components are printed with their
-difference and marked as not judged. Tiles whose layers leave passes out
-are left out of the comparison, because the double model codes every pass,
-and an image with no other tile is not judged, which is printed. ROI images are judged on OpenJPEG, because
-ffmpeg 7.1 misdecodes ROI blocks. Every 9/7 component prints a
-``RECON97`` line with both PSNR values and their difference, each image a
-line with its worst judged difference and its margin to 0.2 dB, and the
-run's summary prints the largest difference of a judged component, its margin to
-the 0.2 dB limit, and the largest difference of a component not judged.
+against a peak of 2^B - 1. The 0.2 dB rule is judged on every 9/7
+component whose double-model error is above zero, whatever its sample count
+or error. A component that the double model reconstructs exactly has no PSNR
+to compare with and is printed as not judged. Tiles whose layers leave
+passes out are left out of the comparison, because the double model codes
+every pass, and an image with no other tile is not judged, which is printed.
+ROI images are judged on OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks.
+Every 9/7 component prints a ``RECON97`` line with both PSNR values, the
+double model's error, the difference and the margin to 0.2 dB, each image a
+line with its worst judged difference and its margin, and the run's summary
+prints the largest difference of a judged component, its margin to the
+0.2 dB limit, and the largest difference of a component not judged.
 
 The protocol checks are listed below. Each one fails the test at once.
 
@@ -366,6 +363,13 @@ transaction and keeps the memory contents. The knobs are listed below.
      - none
      - Write responses of one ID held this many clocks longer, while
        other IDs go on; writes of other IDs accepted meanwhile are counted
+   * - ``hold_port``, ``hold_from``, ``hold_until``
+     - none
+     - A hold window on one port, set by a test while it runs
+   * - ``hold_write_id``, ``hold_ready``
+     - none
+     - Inside the window, no write response of this ID, or ``AWREADY`` and
+       ``WREADY`` low
    * - ``errors``
      - none
      - Address ranges that answer reads or writes with ``SLVERR`` or
@@ -572,9 +576,39 @@ test starts from random initial state, resets the encoder and reads
        lossless size and an open third layer, in three progressions with
        SOP, EPH and tile-part split; the model must report
        ``BUDGET_IMPOSSIBLE``, and the image must still decode exactly
-   * - ``output_hold``
-     - Four tiles with every codestream write response held 3,000 clocks;
-       lane writes must be accepted while a codestream response is held
+   * - ``corner_output_hold``
+     - A 64 x 64 tile, then a 256 x 256 three-component tile. The
+       codestream write responses are held from the first tile's first
+       codestream write until 5,000 clocks after the large tile's first
+       block fetch. In those 5,000 clocks no codestream response may
+       return, lane write bursts are counted by ID, and the lanes must go
+       on fetching and writing blocks into the last 1,000 clocks
+   * - ``corner_output_ready``
+     - As ``corner_output_hold`` with ``AWREADY`` and ``WREADY`` of port B
+       low instead. No port B write may pass in the hold, block fetches
+       must go on into its last 1,000 clocks, and the lanes must write in
+       the 5,000 clocks after it
+   * - ``narrow_precincts``
+     - Eight tiles at odd origins, one for no style flag, each flag alone
+       and all six, with precincts one sample wide in component 0 and two
+       in component 1, so every code block is one or two coefficients
+       across
+   * - ``lossy_accuracy``
+     - Six 9/7 tiles of 8 to 16 bits, with and without ICT, from 35 to
+       4,096 samples, at step exponents from four below to two above the
+       band's precision and gain, judged against the double model by the
+       0.2 dB rule
+   * - ``model_lossy_accuracy``
+     - The same tiles coded by the reference model alone and decoded, so
+       the rule is checked on the specification's arithmetic without the
+       encoder
+   * - ``cover_directed``
+     - Small jobs for the cover point bins that the constrained CI lines
+       miss: ROI shift zero and at the largest Mb, Mb + s of 50 (16-bit
+       samples, two guard bits, shift 31), 1-bit signed samples, one
+       component with MCT (refused), sixteen layers, a budgeted single
+       layer, sixteen budgeted layers, and every progression with and
+       without tile-part split (PCRL with split refused)
    * - ``model_decoders``
      - The model's codestreams of the three ffmpeg fault classes (ROI with
        and without bypass, CPRL with small precincts, RPCL with an empty
@@ -583,7 +617,21 @@ test starts from random initial state, resets the encoder and reads
 ``dv/top/regress.list`` holds the longer runs of ``make regress``: 24 more
 ``constrained`` seeds, two larger constrained images, the ``random`` and
 ``model_ffmpeg`` tests with ``+random_style``, ``+random_precincts`` and
-``+mixed_depths``, the full ``r1_sweep`` and a longer output hold.
+``+mixed_depths``, the full ``r1_sweep`` and the full-slot output hold
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``output_hold``
+     - A 2 x 2 tiled image with every codestream write response held
+       3,000 clocks (``+output_hold``). The tile in the packet stage keeps
+       its slot until its last response, so the fourth tile must neither
+       write a coefficient nor read a pixel before the first tile's last
+       codestream response, and it must take the first tile's slot
 
 4.2 Other builds
 ----------------

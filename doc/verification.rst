@@ -508,7 +508,13 @@ unit lists all run in CI. Tests marked (KF) are in
      - CI
      -
    * - ``corner_subbands``, ``corner_carry``, ``corner_roi_planes``,
-       ``corner_tiny_budget``
+       ``corner_tiny_budget``, ``corner_output_hold``,
+       ``corner_output_ready``
+     - 16 coders
+     - CI
+     -
+   * - ``narrow_precincts``, ``cover_directed``, ``lossy_accuracy``,
+       ``model_lossy_accuracy``
      - 16 coders
      - CI
      -
@@ -551,10 +557,11 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - Regression
      - ``constrained_s1``
-   * - ``output_hold`` (KF)
+   * - ``output_hold``
      - 16 coders
      - Regression
-     - ``output_stall`` (port B write stalls while the lanes code)
+     - ``corner_output_hold`` (codestream responses held while the lanes
+       code); the full-slot rule is checked in regression only
    * - ``small_constrained_s2`` (KF)
      - 4 coders
      - Regression
@@ -658,8 +665,13 @@ counts only when the encoder has answered it. The component points are
 sampled for each component of the job. The constrained-random test reaches
 most bins by its weights, and the corner tests aim at the rest (empty and
 one-sample-wide bands, carry into a stuffed 0xFF, blocks without a one bit
-beside blocks that code every plane, an impossible budget). Section 7.3
-gives the bins that were hit.
+beside blocks that code every plane, an impossible budget).
+``cover_directed`` gives the CI list the bins that the constrained CI lines
+do not draw (ROI, sixteen layers, the budgeted-layer crosses, progression
+with tile-part split, one component with MCT and 1-bit signed samples).
+Mb + s = 50 is reached with 16-bit samples and two guard bits, where HH has
+an Mb of 19 and the largest shift of 31 is allowed. Section 7.3 gives the
+bins that were hit.
 
 .. list-table::
    :header-rows: 1
@@ -1115,6 +1127,12 @@ only from steps of about 32 LSB. Below that, the 13-bit component of single
 bright pixels differed by 1.0 to 2.6 dB, with the encoder the better,
 because a few coefficients fall on the other side of a quantizer
 threshold.
+
+The encoder specification now gives the lifting and scaling constants in
+Q24 and the ICT constants in Q20, and the model follows it. The figures
+above were measured with the Q14 constants. ``lossy_accuracy`` and
+``model_lossy_accuracy`` check the rule on the present arithmetic, on every
+component whose double-model error is above zero.
 
 7. Coverage
 ===========
