@@ -34,6 +34,10 @@ class hd_tb_expect;
   // most bit-planes coded in one block, for the decoders' own limits
   int                  coded_planes;
 
+  // Quantized 9/7 blocks, each as component, resolution, band, x0, y0,
+  // width and height followed by its signed indices row by row
+  int                  quantized[$];
+
   // What the model placed at an offset of its codestream
   function string where(int unsigned offset);
     foreach (spans[i])
@@ -140,6 +144,24 @@ class hd_tb_ref;
     for (int l = 0; l < job.layers; l++) if (job.budget[l] != 0) expected.budget_layers = l + 1;
   endfunction
 
+  function void keep_indices(hd_tb_expect expected);
+    foreach (model.tile.blocks[k]) begin
+      hd_model_pkg::hd_model_block block = model.tile.blocks[k];
+      if (!block.irreversible) continue;
+      expected.quantized.push_back(block.comp);
+      expected.quantized.push_back(block.res);
+      expected.quantized.push_back(block.band);
+      expected.quantized.push_back(block.x0);
+      expected.quantized.push_back(block.y0);
+      expected.quantized.push_back(block.width);
+      expected.quantized.push_back(block.height);
+      foreach (block.words[i]) begin
+        int magnitude = int'(block.words[i][hd_pkg::MAG_W-1:0]);
+        expected.quantized.push_back(block.words[i][hd_pkg::COEF_SIGN_BIT] ? -magnitude : magnitude);
+      end
+    end
+  endfunction
+
   // Jobs are predicted in submission order, so an image's later tiles see
   // the main header fixed by its first tile.
   function hd_tb_expect predict(hd_tb_job job, const ref int words[DESC_WORDS], hd_tb_mem mem);
@@ -168,6 +190,7 @@ class hd_tb_ref;
                          ));
     if (model.result == hd_pkg::RES_OK && model.tile != null) begin
       size_tile(expected, job);
+      keep_indices(expected);
       expected.all_passes = model.tile.every_pass_sent();
       for (int l = 0; l < job.layers; l++) begin
         expected.layer_bytes.push_back(model.tile.bytes_through(l));

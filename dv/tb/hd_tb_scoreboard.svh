@@ -772,6 +772,13 @@ class hd_tb_scoreboard;
         $fwrite(fd, " %0d %0d", job.comp[c].step_exp[b], job.comp[c].step_mant[b]);
         $fwrite(fd, "\n");
       end
+      for (int k = 0; k < entries[i].expected.quantized.size();) begin
+        int count = entries[i].expected.quantized[k+5] * entries[i].expected.quantized[k+6];
+        $fwrite(fd, "block");
+        for (int n = 0; n < 7 + count; n++) $fwrite(fd, " %0d", entries[i].expected.quantized[k+n]);
+        $fwrite(fd, "\n");
+        k += 7 + count;
+      end
     end
     $fclose(fd);
 
