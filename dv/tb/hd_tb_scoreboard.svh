@@ -74,6 +74,8 @@ class hd_tb_scoreboard;
   string      worst_judged_case   = "none";
   real        worst_unjudged      = -1.0;
   string      worst_unjudged_case = "none";
+  real        worst_decoder       = -1.0;
+  string      worst_decoder_case  = "none";
 
   function new(hd_tb_mem mem);
     this.mem = mem;
@@ -822,7 +824,7 @@ class hd_tb_scoreboard;
         case_name
     );
     if (fault == "ROI") begin
-      hd_tb_report::info({case_name, ": 9/7 accuracy judged on OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks"});
+      hd_tb_report::info({case_name, ": decoded by OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks"});
       if (recon(command, base, case_name, "opj") != 0)
         hd_tb_report::error({case_name, ": 9/7 reconstruction check failed on OpenJPEG"});
       else lossy_checked++;
@@ -850,8 +852,9 @@ class hd_tb_scoreboard;
     hd_tb_report::error({case_name, ": 9/7 reconstruction check failed"});
   endfunction
 
-  // Runs the double model against one decoder and keeps the largest PSNR
-  // difference of the judged components and of all of them
+  // Runs the double model on the encoder's indices and keeps the largest
+  // PSNR difference of the judged components, of the others, and of the
+  // decoder's reconstruction, which is reported only
   function int recon(string command, string base, string case_name, string decoder);
     string result_path = {base, ".", decoder, ".recon"};
     int    status;
@@ -869,16 +872,25 @@ class hd_tb_scoreboard;
       real difference;
       real decoded_db;
       real model_db;
-      if ($fscanf(fd, "%d %d %f %f %f", comp, judged, difference, decoded_db, model_db) != 5) break;
+      real encoder_db;
+      real decoder_difference;
+      if ($fscanf(fd, "%d %d %f %f %f %f %f", comp, judged, difference, encoder_db, model_db,
+                  decoded_db, decoder_difference) != 7)
+        break;
       if (judged && difference > worst_judged) begin
         worst_judged      = difference;
-        worst_judged_case = $sformatf("%s comp %0d %s, %0.3f against %0.3f dB", case_name, comp,
-                                      decoder, decoded_db, model_db);
+        worst_judged_case = $sformatf("%s comp %0d, encoder %0.3f against %0.3f dB", case_name,
+                                      comp, encoder_db, model_db);
       end
       if (!judged && difference > worst_unjudged) begin
         worst_unjudged      = difference;
-        worst_unjudged_case = $sformatf("%s comp %0d %s, %0.3f against %0.3f dB", case_name, comp,
-                                        decoder, decoded_db, model_db);
+        worst_unjudged_case = $sformatf("%s comp %0d, encoder %0.3f against %0.3f dB", case_name,
+                                        comp, encoder_db, model_db);
+      end
+      if (decoder_difference > worst_decoder) begin
+        worst_decoder      = decoder_difference;
+        worst_decoder_case = $sformatf("%s comp %0d %s, %0.3f against %0.3f dB", case_name, comp,
+                                       decoder, decoded_db, model_db);
       end
       judged_components += judged;
     end
@@ -926,5 +938,8 @@ class hd_tb_scoreboard;
     if (worst_unjudged >= 0.0)
       hd_tb_report::info($sformatf("RECON97 largest difference of a component not judged %0.3f dB (%s)",
                                    worst_unjudged, worst_unjudged_case));
+    if (worst_decoder >= 0.0)
+      hd_tb_report::info($sformatf("RECON97 largest decoder difference, reported only, %0.3f dB (%s)",
+                                   worst_decoder, worst_decoder_case));
   endfunction
 endclass
