@@ -358,8 +358,11 @@ folder fails. M38 sets the SIZ depth of a component beyond the job's count
 to all ones instead of zero in ``hd_ctrl_check``. That field is only
 compared with the main header's copy, which the same line sets, and a
 change of the component count is refused either way, so the mutant is
-believed equivalent. eqy was not run on either. Both are listed as known
-issues.
+believed equivalent. eqy was not run on M37. ``make equiv-M38`` runs eqy on
+``hd_ctrl_check`` with ``comp_used``, the job's SIZ fields and the main
+header copy unmatched. It had proved 3,471 of 3,772 partitions, the one that
+compares the SIZ fields among them and none failing, when it was stopped
+after 35 minutes, so it is not a proof. Both are listed as known issues.
 
 6. What Was Run
 ===============
