@@ -20,6 +20,10 @@ module hd_bpc_pass_chk
     input logic             [        7:0] stripe,
     input logic             [        7:0] column,
     input logic             [        6:0] width,
+    input logic                           read_go,
+    input logic                           read_next,
+    input logic             [        7:0] read_group,
+    input hd_bpc_progress_t               progress,
     input hd_bpc_progress_t               lead_sig,
     input hd_bpc_progress_t               lead_ref,
     input logic                           push_valid,
@@ -41,8 +45,14 @@ module hd_bpc_pass_chk
   endfunction
 
   logic [7:0] right_column;
+  logic [7:0] read_stripe;
+  logic [7:0] read_end;
+  logic [9:0] read_span;
 
   assign right_column = (column + 8'd2 > 8'(width)) ? 8'(width) : column + 8'd2;
+  assign read_stripe  = read_next ? stripe + 8'd1 : stripe;
+  assign read_span    = {read_group, 2'b00} + 10'd4;
+  assign read_end     = (read_span > 10'(width)) ? 8'(width) : read_span[7:0];
 
   // ---------------------------------------------------------------------------
   // Lag
@@ -51,11 +61,23 @@ module hd_bpc_pass_chk
   if (KIND != PASS_SIG) begin : g_behind_sig
     a_behind_sig :
     assert property (column_go && !first_plane |-> ahead(lead_sig, stripe + 8'd1, right_column));
+
+    // a window read, the preload of the next stripe included, obeys the lag
+    a_read_behind_sig :
+    assert property (read_go && !first_plane |-> ahead(lead_sig, read_stripe + 8'd1, read_end));
   end
 
   if (KIND == PASS_CLEAN) begin : g_behind_ref
     a_behind_ref :
     assert property (column_go && !first_plane |-> ahead(lead_ref, stripe, right_column));
+
+    a_read_behind_ref :
+    assert property (read_go && !first_plane |-> ahead(lead_ref, read_stripe, read_end));
+  end
+
+  if (KIND == PASS_SIG) begin : g_behind_own
+    a_read_behind_own :
+    assert property (read_go && read_stripe != '0 |-> ahead(progress, read_stripe - 8'd1, read_end));
   end
 
   // ---------------------------------------------------------------------------

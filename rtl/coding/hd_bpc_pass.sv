@@ -130,6 +130,17 @@ module hd_bpc_pass
   logic           [         1:0]               load_slot;
   logic           [WIN_ROWS-1:0][  BANK_W-1:0] inflight_bank;
 
+  // first group of the next stripe, loaded into the right slot
+  logic           [WIN_ROWS-1:0]               preload_pending;
+  logic           [WIN_ROWS-1:0]               preload_inflight;
+  logic                                        preload_issued;
+  logic                                        preload_start;
+  logic                                        preload_done;
+  logic                                        preload_enter;
+  logic                                        preload_step;
+  logic                                        need_first_next;
+  logic                                        last_group;
+
   logic                                        eta_first_write;
   logic           [         7:0]               eta_last_group;
 
@@ -169,17 +180,17 @@ module hd_bpc_pass
 
 
   // reads of a group wait until every visited flag they cover is final
-  function automatic logic read_allowed(input logic [7:0] index);
+  function automatic logic read_allowed(input logic [7:0] at_stripe, input logic [7:0] index);
     logic ok;
     ok = 1'b1;
     if (KIND == PASS_SIG) begin
-      if (stripe != '0) begin
-        ok = lead_past(progress, plane, stripe - 1'b1, group_end(index, width));
+      if (at_stripe != '0) begin
+        ok = lead_past(progress, plane, at_stripe - 1'b1, group_end(index, width));
       end
     end else if (!first_plane) begin
-      ok = lead_past(lead_sig, plane, stripe + 1'b1, group_end(index, width));
+      ok = lead_past(lead_sig, plane, at_stripe + 1'b1, group_end(index, width));
       if (KIND == PASS_CLEAN) begin
-        ok = ok && lead_past(lead_ref, plane, stripe, group_end(index, width));
+        ok = ok && lead_past(lead_ref, plane, at_stripe, group_end(index, width));
       end
     end
     return ok;
@@ -214,7 +225,8 @@ module hd_bpc_pass
       .fetched     (fetched),
       .next_found  (next_found),
       .next_group  (next_group),
-      .need_next   (need_next)
+      .need_next   (need_next),
+      .need_first_next(need_first_next)
   );
 
   assign plane_start = (state == ST_IDLE) && start_valid;
@@ -231,10 +243,15 @@ module hd_bpc_pass
 
   logic [WIN_ROWS-1:0] row_request;
   logic [WIN_ROWS-1:0] rows_inside;
+  logic [WIN_ROWS-1:0] rows_inside_next;
   logic [         7:0] load_target;
   logic                load_ok;
+  logic                preload_ok;
+  logic                preload_slot;
 
-  assign load_busy = |load_pending || |load_inflight;
+  // A preload read in flight holds a stripe step, because its capture would
+  // land in the window of the next stripe. One still pending is dropped.
+  assign load_busy = |load_pending || |load_inflight || |preload_inflight;
 
   always_comb begin
     load_slot = 2'(SLOT_C);
@@ -248,17 +265,31 @@ module hd_bpc_pass
   end
 
   assign load_target = load_group[load_slot];
-  assign load_ok     = read_allowed(load_target);
+  assign load_ok     = read_allowed(stripe, load_target);
+
+  // The preload of the next stripe's first group is gated by the rule of that
+  // stripe, so at minimum lag it waits for the pass ahead and is not taken.
+  assign preload_slot = (load_pending == '0) && (preload_pending != '0);
+  assign preload_ok   = read_allowed(stripe + 1'b1, 8'd0);
 
   always_comb begin
     for (int r = 0; r < WIN_ROWS; r++) begin
       logic [9:0] row;
       logic [9:0] beat;
-      row            = {stripe, 2'b00} - 10'd1 + 10'(r);
-      beat           = (10'(row) << row_shift) | 10'(load_target);
-      rd_bank[r]     = bank_of(beat);
-      rd_entry[r]    = ENTRY_W'(beat >> BANK_W);
-      row_request[r] = load_pending[load_slot][r] && load_ok;
+      row = {stripe, 2'b00} - 10'd1 + 10'(r);
+      if (preload_slot) begin
+        row  = row + 10'd4;
+        beat = 10'(row) << row_shift;
+      end else begin
+        beat = (10'(row) << row_shift) | 10'(load_target);
+      end
+      rd_bank[r]  = bank_of(beat);
+      rd_entry[r] = ENTRY_W'(beat >> BANK_W);
+      if (preload_slot) begin
+        row_request[r] = preload_pending[r] && preload_ok;
+      end else begin
+        row_request[r] = load_pending[load_slot][r] && load_ok;
+      end
     end
   end
 
@@ -267,10 +298,23 @@ module hd_bpc_pass
   always_comb begin
     for (int r = 0; r < WIN_ROWS; r++) begin
       logic [9:0] row;
-      row            = {stripe, 2'b00} - 10'd1 + 10'(r);
-      rows_inside[r] = !row[9] && (row < 10'(height));
+      logic [9:0] row_next;
+      row                 = {stripe, 2'b00} - 10'd1 + 10'(r);
+      row_next            = row + 10'd4;
+      rows_inside[r]      = !row[9] && (row < 10'(height));
+      rows_inside_next[r] = !row_next[9] && (row_next < 10'(height));
     end
   end
+
+  // The right slot of the last group holds no neighbour, so it takes the
+  // preload while the last columns of the stripe are coded.
+  assign last_group    = (group + 1'b1 >= groups);
+  assign preload_start = (state == ST_RUN) && window_valid && last_group &&
+      (stripe + 1'b1 < stripes) && !preload_issued && (load_pending[SLOT_R] == '0) &&
+      (load_inflight[SLOT_R] == '0);
+  assign preload_done = preload_issued && (preload_pending == '0) && (preload_inflight == '0);
+  assign preload_enter = preload_done && need_first_next && (stripe_state == ST_FIND);
+  assign preload_step  = stripe_step && preload_enter;
 
 
   // ---------------------------------------------------------------------------
@@ -293,6 +337,9 @@ module hd_bpc_pass
       left_col[r]  = window[3+column_pick][r];
       here_col[r]  = window[4+column_pick][r];
       right_col[r] = window[5+column_pick][r];
+      if (last_group && column_pick == 2'd3) begin
+        right_col[r] = '0;
+      end
     end
   end
 
@@ -514,6 +561,9 @@ module hd_bpc_pass
       load_pending    <= '0;
       load_inflight   <= '0;
       load_group      <= '0;
+      preload_pending <= '0;
+      preload_inflight <= '0;
+      preload_issued  <= 1'b0;
       eta_last_group  <= '1;
       position_stripe <= '0;
       position_column <= '0;
@@ -557,15 +607,46 @@ module hd_bpc_pass
         end
       end
       for (int r = 0; r < WIN_ROWS; r++) begin
+        if (preload_inflight[r]) begin
+          logic [ETA_W-1:0] flags;
+          logic [      9:0] row;
+          logic             row_ok;
+          logic             eta_ok;
+          flags  = eta_data[inflight_bank[r]];
+          row    = {stripe, 2'b00} + 10'd3 + 10'(r);
+          row_ok = !row[9] && (row < 10'(height));
+          eta_ok = (flags[ETA_W-1-:ETA_TAG_W] == plane) && !(KIND == PASS_SIG && r != 0);
+          for (int j = 0; j < 4; j++) begin
+            hd_bpc_sample_t sample;
+            logic           in_block;
+            sample            = sample_data[inflight_bank[r]][j];
+            in_block          = row_ok && (10'(j) < 10'(width));
+            sample.valid      = in_block;
+            sample.sig_before = sample.sig_before && in_block;
+            sample.bit_now    = sample.bit_now && in_block;
+            sample.refined    = sample.refined && in_block;
+            sample.eta        = eta_ok && flags[j] && in_block;
+            window[8+j][r] <= sample;
+          end
+        end
+      end
+      for (int r = 0; r < WIN_ROWS; r++) begin
         if (rd_grant[r]) begin
           inflight_bank[r] <= rd_bank[r];
         end
       end
       for (int r = 0; r < WIN_ROWS; r++) begin
-        if (rd_grant[r]) begin
+        if (rd_grant[r] && !preload_slot) begin
           load_pending[load_slot][r]  <= 1'b0;
           load_inflight[load_slot][r] <= 1'b1;
         end
+      end
+      preload_inflight <= rd_grant & {WIN_ROWS{preload_slot}};
+      if (preload_start) begin
+        preload_issued  <= 1'b1;
+        preload_pending <= rows_inside_next;
+      end else begin
+        preload_pending <= preload_pending & ~(rd_grant & {WIN_ROWS{preload_slot}});
       end
       for (int x = 0; x < 3; x++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
@@ -587,6 +668,8 @@ module hd_bpc_pass
             eta_last_group  <= '1;
             position_stripe <= '0;
             position_column <= '0;
+            preload_issued  <= 1'b0;
+            preload_pending <= '0;
           end
         end
 
@@ -636,6 +719,8 @@ module hd_bpc_pass
               position_stripe <= stripe + 1'b1;
               position_column <= '0;
               state           <= stripe_state;
+              preload_issued  <= 1'b0;
+              preload_pending <= '0;
             end else begin
               state           <= ST_TAIL;
               scanned         <= 1'b1;
@@ -670,10 +755,12 @@ module hd_bpc_pass
               position_stripe <= stripe + 1'b1;
               position_column <= '0;
               state           <= stripe_state;
+              preload_issued  <= 1'b0;
+              preload_pending <= '0;
             end else begin
               state <= ST_FIND;
             end
-            if (KIND == PASS_SIG) begin
+            if (KIND == PASS_SIG && !preload_step) begin
               for (int i = 0; i < 4; i++) begin
                 window[(step_on?0 : 4)+column_pick][i+1].eta <= column_eta[i];
               end
@@ -700,6 +787,20 @@ module hd_bpc_pass
 
         default: state <= ST_IDLE;
       endcase
+
+      // next stripe from the preloaded group, in the step clock
+      if (preload_step) begin
+        state                <= ST_RUN;
+        group                <= '0;
+        column_in_group      <= right_first;
+        window_valid         <= 1'b1;
+        window[3:0]          <= '0;
+        window[7:4]          <= window[11:8];
+        window[11:8]         <= '0;
+        load_group[SLOT_C]   <= '0;
+        load_group[SLOT_R]   <= 8'd1;
+        load_pending[SLOT_R] <= (groups > 8'd1) ? rows_inside_next : '0;
+      end
 
     end
   end

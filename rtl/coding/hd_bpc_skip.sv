@@ -38,7 +38,8 @@ module hd_bpc_skip
     output logic       fetched,
     output logic       next_found,
     output logic [7:0] next_group,
-    output logic       need_next
+    output logic       need_next,
+    output logic       need_first_next
 );
 
   // ---------------------------------------------------------------------------
@@ -170,6 +171,26 @@ module hd_bpc_skip
         next_group = 8'(g);
       end
     end
+  end
+
+  // First group of the next stripe, from the vectors that a stripe step
+  // would load, so a preloaded group is entered only when it is visited.
+  always_comb begin
+    logic [1:0] near_next;
+    logic [1:0] below_next;
+    below_next = (fetched && (KIND != PASS_SIG || take_below)) ? fetched_any[1:0] : 2'b00;
+    near_next  = any_here[1:0] | new_here[1:0] | any_below[1:0] | below_next;
+    if (mark_new && group == 8'd0) begin
+      near_next[0] = 1'b1;
+    end
+    if (mark_new && group == 8'd1) begin
+      near_next[1] = 1'b1;
+    end
+    case (KIND)
+      PASS_SIG: need_first_next = (|near_next) && !all_below[0];
+      PASS_REF: need_first_next = fetched && fetched_any[0];
+      default:  need_first_next = fetched && !fetched_all[0];
+    endcase
   end
 
   always_comb begin
