@@ -272,6 +272,10 @@ module tb_bpc;
       block.style = 6'($urandom_range(0, 63));
     end
     if (kind == "dense" || kind == "width" || mode == "bright") block.mb = 12;
+    if (kind == "lag") begin
+      make_lag_block();
+      return;
+    end
     density  = $urandom_range(0, 4);
     bright_x = $urandom_range(0, block.width - 1);
     bright_y = $urandom_range(0, block.height - 1);
@@ -302,6 +306,32 @@ module tb_bpc;
         end
       end
     end
+  endfunction
+
+  // Minimum lag at a stripe change. In the last plane the refinement pass
+  // ends stripe 1 at column 63 and wants the first group of stripe 2 (rows 7
+  // to 12) while the significance pass is held in columns 0 to 3 of stripe 3.
+  // Row 12, column 2 becomes significant there and is the only significant
+  // neighbour of row 11, column 1, whose refinement context is then 15.
+  function automatic void make_lag_block();
+    xcb          = 6;
+    ycb          = 6;
+    block.width  = 64;
+    block.height = 64;
+    block.band   = BAND_LL;
+    block.mb     = 2;
+    block.shift  = 0;
+    block.style  = 0;
+    for (int y = 0; y < 64; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        block.coef[y][x] = '0;
+      end
+    end
+    block.coef[6][63] = 32'd2;
+    block.coef[11][1] = 32'd2;
+    block.coef[12][2] = 32'd1;
+    block.coef[14][0] = 32'd2;
+    block.coef[15][3] = 32'h8000_0002;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -362,8 +392,31 @@ module tb_bpc;
   longint      width_cycles   [7];
   longint      symbols_before;
 
+  // In lag mode the symbol port is held once the significance pass of the
+  // last plane enters stripe 3, so its queue fills at the start of the stripe.
+  localparam int unsigned LAG_HOLD = 400;
+
+  hd_bpc_pkg::hd_bpc_progress_t lag_sig;
+  int unsigned                  lag_hold;
+  bit                           lag_armed;
+  longint                       lag_waits;
+  logic                         lag_wait;
+
+  assign lag_sig  = u_dut.g_pass[0].u_pass.progress;
+  assign lag_wait = u_dut.g_pass[1].u_pass.preload_issued &&
+      (u_dut.g_pass[1].u_pass.preload_pending != '0) && !u_dut.g_pass[1].u_pass.preload_ok;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (mode == "lag" && checking && lag_wait) lag_waits++;
+    if (rst_n && mode == "lag") begin
+      if (lag_armed && lag_sig.active && lag_sig.plane == '0 && lag_sig.stripe == 8'd3) begin
+        lag_armed = 0;
+        lag_hold  = LAG_HOLD;
+      end
+      sym_ready  <= (lag_hold == 0);
+      dist_ready <= 1'b1;
+      if (lag_hold != 0) lag_hold--;
+    end else if (rst_n) begin
       sym_ready  <= ($urandom_range(0, 99) < ready_pct);
       dist_ready <= ($urandom_range(0, 3) != 0);
     end else begin
@@ -489,6 +542,7 @@ module tb_bpc;
       zero_seen  = 0;
       block_done = 0;
       checking   = 1;
+      lag_armed = (mode == "lag");
       start_block();
       start_cycle    = cycle;
       symbols_before = symbols_total;
@@ -540,6 +594,10 @@ module tb_bpc;
     if (mode == "dense") begin
       $display("throughput: %0d symbols in %0d cycles, %0.3f symbols a clock", symbols_total,
                cycles_total, real'(symbols_total) / real'(cycles_total));
+    end
+    if (mode == "lag") begin
+      $display("refinement preload held at minimum lag for %0d clocks", lag_waits);
+      if (lag_waits == 0) fail("the refinement preload never met the minimum lag");
     end
     if (mode == "width") begin
       $display("width  symbols    cycles  symbols a clock");
