@@ -124,8 +124,8 @@ The memories of one coder are listed below for the default build.
        four visited flags and a plane tag)
      - ``hd_ram_1p``
    * - Stripe summary
-     - 64 words of 192 bits, of which 16 are used (largest and smallest
-       count of 16 groups), three 64 x 64 macros
+     - 256 words of 48 bits, of which 64 are used (largest and smallest
+       count of four groups of a stripe), one 256 x 48 macro
      - ``hd_ram_1p``
 
 A fill beat ``a`` is stored in bank ``(a[2:0] + a[5:3] + a[8:6] + a[9]) mod 8``
@@ -163,10 +163,14 @@ its magnitude is above one. Every engine that reads is in that
 plane, because a plane starts only after the passes of the plane before have
 made their last reads (section 5). The checker asserts both rules. The
 stripe summary is written only during the scan and read only while the block
-is coded, so one port serves both. It is collected over the groups of a
-stripe and written as one word. With 16 stripes it is declared at the depth
-of the 64-word macro, because three such macros take 151,487 square microns
-against 290,131 for the same summary in flops (``syn/synth.sh lane``).
+is coded, so one port serves both. Each word holds four groups of a stripe,
+and the scan writes a word after every fourth group and after the last group
+of a stripe. An engine fetches the words of the next stripe one a clock,
+as many as the block has groups (one to four), while it codes the current
+stripe. The 64 words of the default build are declared at the depth of the
+256-word macro, because one 256 x 48 macro (70,850 square microns) is
+smaller than the three 64 x 64 macros (151,467) of a 192-bit word or the
+same bits in flops.
 
 Each pass engine reads whole groups (four columns, six rows) and keeps three
 decoded groups in its window: the group before the current one, the current
@@ -258,6 +262,16 @@ position is reached when every column before it has been written.
      - as the refinement pass, and the refinement pass has reached (s, end(g))
        or finished the plane
 
+A preload of group 0 of stripe s + 1 is a read of that group and waits for
+the rule of stripe s + 1, not of the stripe being coded. At minimum lag the
+refinement pass at stripe 1, column 63 would otherwise read rows 7 to 12
+while the significance pass is still at stripe 3, column 1, and see a
+diagonal neighbour in row 12 that becomes significant in this plane as
+insignificant. The waiting preload is dropped at the stripe change, so the
+lag grows only where the preload would break it. The significance pass
+gates its own preload on its writes of the last row of the stripe, so it
+gains nothing on blocks one group wide.
+
 The position of the significance pass is published one clock after the column
 is coded, which is the clock in which its visited-flag writes reach the
 banks. A read issued after that clock returns the written flags. A column is
@@ -322,8 +336,17 @@ search takes a clock to reach its first such column. A search for the next group
 except that the next group in order is entered without one once the fourth
 column of a group has been coded. After the last column of the last group of
 a stripe the engine enters the next stripe in the same clock, without a
-search clock. Each stripe still adds about three clocks for its first window
-load, which is what limits blocks four and eight columns wide (section 10).
+search clock.
+
+While an engine codes the last group of a stripe, the right slot of its
+window holds no neighbour, and the engine loads the first group of the next
+stripe into it (the preload). When the last column has been coded and the
+next stripe's group vector shows that its first group is visited, the
+preloaded group becomes the current one in the same clock and the engine
+codes its first column in the next clock. A preload that has not finished,
+or a first group that is not visited, leaves the stripe change to the
+ordinary search and load, which costs about three clocks. The preload obeys
+the gating rules of the stripe it reads (section 5).
 
 For a 64 x 64 block whose only non-zero sample is one bright pixel, the
 cleanup pass visits every column, and the other passes cost a few clocks a
@@ -382,9 +405,18 @@ to 64 samples on each side, with 4 x 4 to 64 x 64 areas, every band, Mb from
 ``sym`` and ``dist_ready`` backpressure. Three builds run in the same bench:
 the default one, one with ``QUEUE_DEPTH`` of 1, and one with ``CB_MAX_LOG2``
 of 4. Blocks are also abandoned by ``flush`` or reset in mid-block, and the
-next fill starts in the first clock after. The checkers bound into the design
+next fill starts in the first clock after. The test ``bpc_lag_u2`` codes one 64 x 64 block of two planes built for
+the minimum lag at a stripe change. In the last plane the refinement pass
+ends stripe 1 at column 63 and wants the first group of stripe 2 while the
+significance pass is held in the first group of stripe 3, because the
+testbench holds ``sym`` low from the clock in which the significance pass
+enters stripe 3. Row 12, column 2 becomes significant there and is the only
+significant neighbour of row 11, column 1, whose refinement context must be
+15. The test fails unless the refinement preload was seen waiting for the
+lag, and with the wait removed from the RTL it stops on the lag assertion of
+the refinement pass. The checkers bound into the design
 assert the stream handshakes, the zero bit-plane order, the lag of every
-coded column, that no bank is read in a clock in which it is written, that
+coded column and of every window read, the preload included, that no bank is read in a clock in which it is written, that
 every engine that reads is in the plane last started, and that the stripe
 summary is never read and written in one clock.
 

@@ -34,8 +34,8 @@ module hd_bpc
 );
   /* verilator lint_on VARHIDDEN */
 
-  localparam int unsigned ENTRIES = 1 << (2 * CB_MAX_LOG2 - 5);
-  localparam int unsigned ENTRY_W = 2 * CB_MAX_LOG2 - 5;
+  localparam int unsigned ENTRY_W = 2 * CB_MAX_LOG2 - 2 - BANK_W;
+  localparam int unsigned ENTRIES = 1 << ENTRY_W;
   localparam int unsigned STRIPES_MAX = 1 << (CB_MAX_LOG2 - 2);
   localparam int unsigned GROUPS_MAX = 1 << (CB_MAX_LOG2 - 2);
   localparam int unsigned STRIPE_IDX_W = CB_MAX_LOG2 - 2;
@@ -131,27 +131,29 @@ module hd_bpc
   end
 
   // The summary is written only while the block is scanned and read only
-  // while it is coded, so one port is enough. With 16 stripes it is declared
-  // at the depth of the 64-word macro, which is then smaller than the same
-  // bits in flops.
-  localparam int unsigned SUMMARY_DEPTH = (STRIPES_MAX >= 16) ? 64 : STRIPES_MAX;
+  // while it is coded, so one port is enough. A word holds four groups of a
+  // stripe. With 64 words it is declared at the depth of the 256-word macro,
+  // which is then smaller than the same bits in flops.
+  localparam int unsigned PART_W = CB_MAX_LOG2 - 4;
+  localparam int unsigned SUMMARY_WORDS = STRIPES_MAX << PART_W;
+  localparam int unsigned SUMMARY_DEPTH = (SUMMARY_WORDS >= 64) ? 256 : SUMMARY_WORDS;
   localparam int unsigned SUMMARY_AW = $clog2(SUMMARY_DEPTH);
 
-  logic                            sum_rd_en;
-  logic [        STRIPE_IDX_W-1:0] sum_rd_addr;
-  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_rdata;
-  logic                            sum_wr_en;
-  logic [        STRIPE_IDX_W-1:0] sum_wr_addr;
-  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_wr_data;
+  logic                      sum_rd_en;
+  logic [    SUMMARY_AW-1:0] sum_rd_addr;
+  logic [SUMMARY_WORD_W-1:0] sum_rdata;
+  logic                      sum_wr_en;
+  logic [    SUMMARY_AW-1:0] sum_wr_addr;
+  logic [SUMMARY_WORD_W-1:0] sum_wr_data;
 
   hd_ram_1p #(
-      .WIDTH(GROUPS_MAX * SUMMARY_W),
+      .WIDTH(SUMMARY_WORD_W),
       .DEPTH(SUMMARY_DEPTH)
   ) u_summary (
       .clk  (clk),
       .en   (sum_rd_en || sum_wr_en),
       .we   (sum_wr_en),
-      .addr (SUMMARY_AW'(sum_wr_en ? sum_wr_addr : sum_rd_addr)),
+      .addr (sum_wr_en ? sum_wr_addr : sum_rd_addr),
       .wdata(sum_wr_data),
       .wmask('1),
       .rdata(sum_rdata)
@@ -166,6 +168,7 @@ module hd_bpc
   hd_bpc_progress_t [ PASSES-1:0]                            progress;
   logic             [ PASSES-1:0]                            sum_req;
   logic             [ PASSES-1:0][         7:0]              sum_stripe;
+  logic             [ PASSES-1:0][         1:0]              sum_part;
   logic             [ PASSES-1:0]                            sum_grant;
   logic             [ PASSES-1:0][WIN_ROWS-1:0]              rd_req;
   logic             [ PASSES-1:0][WIN_ROWS-1:0][ BANK_W-1:0] rd_bank;
@@ -213,6 +216,7 @@ module hd_bpc
         .lead_ref   (progress[PASS_REF]),
         .sum_req    (sum_req[e]),
         .sum_stripe (sum_stripe[e]),
+        .sum_part   (sum_part[e]),
         .sum_grant  (sum_grant[e]),
         .sum_data   (sum_rdata),
         .rd_req     (rd_req[e]),
@@ -248,7 +252,7 @@ module hd_bpc
         sum_grant = '0;
         sum_grant[e] = 1'b1;
         sum_rd_en = 1'b1;
-        sum_rd_addr = STRIPE_IDX_W'(sum_stripe[e]);
+        sum_rd_addr = SUMMARY_AW'((32'(sum_stripe[e]) << PART_W) | 32'(sum_part[e]));
       end
     end
   end
@@ -401,9 +405,9 @@ module hd_bpc
     end
   end
 
-  // The groups of a stripe are collected and written as one word
-  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_line;
-  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_line_next;
+  // Four groups of a stripe are collected and written as one word
+  logic [SUMMARY_WORD_W-1:0] sum_line;
+  logic [SUMMARY_WORD_W-1:0] sum_line_next;
 
   // The counts are registered before they reach the summary line and the top
   // plane, because the bank macros' clock-to-output delay leaves no room for
@@ -416,14 +420,14 @@ module hd_bpc
   end
 
   always_comb begin
-    sum_line_next = (save_group == '0) ? '0 : sum_line;
-    for (int g = 0; g < GROUPS_MAX; g++) begin
-      if (8'(g) == save_group) begin
+    sum_line_next = (save_group[1:0] == 2'd0) ? '0 : sum_line;
+    for (int g = 0; g < SUMMARY_GROUPS; g++) begin
+      if (2'(g) == save_group[1:0]) begin
         sum_line_next[g*SUMMARY_W+:SUMMARY_W] = {save_max, save_min};
       end
     end
-    sum_wr_en   = save_take && (save_group + 1'b1 == groups);
-    sum_wr_addr = save_stripe;
+    sum_wr_en   = save_take && ((save_group[1:0] == 2'd3) || (save_group + 1'b1 == groups));
+    sum_wr_addr = SUMMARY_AW'((32'(save_stripe) << PART_W) | 32'(save_group[7:2]));
     sum_wr_data = sum_line_next;
   end
 

@@ -9,7 +9,7 @@ module hd_bpc_pass
 #(
     parameter  hd_pass_e    KIND        = PASS_SIG,
     parameter  int unsigned CB_MAX_LOG2 = 6,
-    localparam int unsigned ENTRY_W     = 2 * CB_MAX_LOG2 - 5,
+    localparam int unsigned ENTRY_W     = 2 * CB_MAX_LOG2 - 2 - BANK_W,
     localparam int unsigned GROUPS_MAX  = 1 << (CB_MAX_LOG2 - 2)
 ) (
     input logic clk,
@@ -39,10 +39,11 @@ module hd_bpc_pass
     input  hd_bpc_progress_t lead_ref,
 
     // stripe summary read
-    output logic                            sum_req,
-    output logic [                     7:0] sum_stripe,
-    input  logic                            sum_grant,
-    input  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_data,
+    output logic                      sum_req,
+    output logic [               7:0] sum_stripe,
+    output logic [               1:0] sum_part,
+    input  logic                      sum_grant,
+    input  logic [SUMMARY_WORD_W-1:0] sum_data,
 
     // group reads, one request per window row
     output logic           [WIN_ROWS-1:0]              rd_req,
@@ -220,6 +221,7 @@ module hd_bpc_pass
       .mark_new    (mark_new),
       .sum_req     (sum_req),
       .sum_stripe  (sum_stripe),
+      .sum_part    (sum_part),
       .sum_grant   (sum_grant),
       .sum_data    (sum_data),
       .fetched     (fetched),

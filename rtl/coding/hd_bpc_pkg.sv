@@ -11,8 +11,8 @@ package hd_bpc_pkg;
   // Memory organization
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned BANKS = 8;
   localparam int unsigned BANK_W = 3;
+  localparam int unsigned BANKS = 1 << BANK_W;
   localparam int unsigned WIN_ROWS = 6;
   localparam int unsigned WIN_COLS = 12;
   localparam int unsigned ETA_TAG_W = PLANE_W;
@@ -20,6 +20,8 @@ package hd_bpc_pkg;
   localparam int unsigned ETA_W = 4 + ETA_TAG_W;
   localparam int unsigned NB_W = PLANE_W;
   localparam int unsigned SUMMARY_W = 2 * NB_W;
+  localparam int unsigned SUMMARY_GROUPS = 4;
+  localparam int unsigned SUMMARY_WORD_W = SUMMARY_GROUPS * SUMMARY_W;
 
   // Contexts as numbered on the symbol stream
   localparam logic [CX_W-1:0] CX_SIGN_BASE = CX_W'(9);
@@ -81,12 +83,14 @@ package hd_bpc_pkg;
   // ---------------------------------------------------------------------------
 
   // Bank of a beat address. The row stride is unknown during the fill, so the
-  // hash mixes every address field into the bank. The four rows of a stripe
-  // never share a bank, and about one window of six rows in eight has two
-  // rows in one bank.
+  // hash adds every BANK_W-bit field of the address. The four rows of a
+  // stripe never share a bank for any stride.
   function automatic logic [BANK_W-1:0] bank_of(input logic [9:0] beat);
     logic [BANK_W-1:0] sum;
-    sum = beat[2:0] + beat[5:3] + beat[8:6] + BANK_W'(beat[9]);
+    sum = '0;
+    for (int i = 0; i < 10; i += BANK_W) begin
+      sum = sum + BANK_W'(beat >> i);
+    end
     return sum;
   endfunction
 

@@ -29,11 +29,12 @@ module hd_bpc_skip
     input logic take_below,
     input logic mark_new,
 
-    // stripe summary read
-    output logic                            sum_req,
-    output logic [                     7:0] sum_stripe,
-    input  logic                            sum_grant,
-    input  logic [GROUPS_MAX*SUMMARY_W-1:0] sum_data,
+    // stripe summary read, four groups a word
+    output logic                      sum_req,
+    output logic [               7:0] sum_stripe,
+    output logic [               1:0] sum_part,
+    input  logic                      sum_grant,
+    input  logic [SUMMARY_WORD_W-1:0] sum_data,
 
     output logic       fetched,
     output logic       next_found,
@@ -57,10 +58,17 @@ module hd_bpc_skip
   logic [GROUPS_MAX-1:0] fetched_all;
   logic                  fetch_wait;
   logic [           7:0] fetch_stripe;
+  logic [           1:0] issue_part;
+  logic [           1:0] fill_part;
+  logic [           1:0] last_part;
+  logic                  issued_all;
 
-  // the summary of the next stripe is fetched while this one is scanned
-  assign sum_req    = active && !fetched && !fetch_wait && (fetch_stripe < stripes);
+  // The summary of the next stripe is fetched while this one is scanned, one
+  // word of four groups a clock, as many words as the block has groups.
+  assign last_part  = 2'((groups - 1'b1) >> 2);
+  assign sum_req    = active && !fetched && !issued_all && (fetch_stripe < stripes);
   assign sum_stripe = fetch_stripe;
+  assign sum_part   = issue_part;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -76,18 +84,37 @@ module hd_bpc_skip
       fetched      <= 1'b0;
       fetch_wait   <= 1'b0;
       fetch_stripe <= '0;
+      issue_part   <= '0;
+      fill_part    <= '0;
+      issued_all   <= 1'b0;
     end else begin
       fetch_wait <= sum_req && sum_grant;
+      if (sum_req && sum_grant) begin
+        fill_part <= issue_part;
+        if (issue_part == last_part) begin
+          issue_part <= '0;
+          issued_all <= 1'b1;
+        end else begin
+          issue_part <= issue_part + 1'b1;
+        end
+      end
       if (fetch_wait) begin
-        fetched <= 1'b1;
+        if (fill_part == last_part) begin
+          fetched <= 1'b1;
+        end
         for (int g = 0; g < GROUPS_MAX; g++) begin
-          fetched_any[g] <= sum_data[g*SUMMARY_W+NB_W+:NB_W] > NB_W'(plane) + 1'b1;
-          fetched_all[g] <= sum_data[g*SUMMARY_W+:NB_W] > NB_W'(plane) + 1'b1;
+          if (2'(g / SUMMARY_GROUPS) == fill_part) begin
+            fetched_any[g] <= sum_data[(g%SUMMARY_GROUPS)*SUMMARY_W+NB_W+:NB_W] >
+                NB_W'(plane) + 1'b1;
+            fetched_all[g] <= sum_data[(g%SUMMARY_GROUPS)*SUMMARY_W+:NB_W] > NB_W'(plane) + 1'b1;
+          end
         end
       end
 
       if (plane_start) begin
         fetched      <= 1'b0;
+        issued_all   <= 1'b0;
+        issue_part   <= '0;
         fetch_stripe <= '0;
         any_above    <= '0;
         new_above    <= '0;
@@ -114,6 +141,7 @@ module hd_bpc_skip
         any_below    <= '0;
         all_below    <= '0;
         fetched      <= 1'b0;
+        issued_all   <= 1'b0;
         fetch_stripe <= fetch_stripe + 1'b1;
       end
 
@@ -121,6 +149,7 @@ module hd_bpc_skip
         any_below    <= fetched_any;
         all_below    <= fetched_all;
         fetched      <= 1'b0;
+        issued_all   <= 1'b0;
         fetch_stripe <= fetch_stripe + 1'b1;
       end
 
