@@ -435,7 +435,7 @@ blocks is specified.
    * - Dense 12-bit noise, 64 x 64, three blocks
      - 0.96 symbols a clock
    * - One bright pixel, 64 x 64, 12 planes
-     - 1,154 to 1,174 clocks a plane, bound 1,216
+     - 1,162 to 1,186 clocks a plane, bound 1,216
 
 The width test gives the figures below, for blocks 64 rows high.
 
@@ -445,20 +445,19 @@ The width test gives the figures below, for blocks 64 rows high.
    * - Block width
      - Symbols a clock
    * - 4
-     - 0.85
+     - 0.87
    * - 8
-     - 0.90
+     - 0.92
    * - 16
-     - 0.93
+     - 0.94
    * - 32
      - 0.96
    * - 64
      - 0.96
 
-A narrow block loses about three clocks in every stripe of every pass to
-the first window load of the stripe, and a group search. Loading the first
-group of the next stripe while the last column of a stripe is coded would
-remove most of this and has not been built.
+Before the preload of section 7 the same test gave 0.85, 0.90, 0.93, 0.95
+and 0.96. A block one group wide gains least, because its significance pass
+can preload only after the last column of the stripe (section 5).
 
 Gate-level simulation has not been run. Area and timing are given in
 section 11.
@@ -466,11 +465,12 @@ section 11.
 11. Area and Timing
 ===================
 
-The coder is synthesized inside one lane by ``syn/synth.sh lane``, which
-keeps the hierarchy so that each sub-unit is counted on its own. Cell counts
-are standard cells including flops, with the SRAM macros left out. The
-coder of this revision and the one before it, each run once by that script,
-give the figures below.
+The coder is synthesized inside one lane by ``syn/synth.sh lane`` (``make
+synth U=lane``), which keeps the hierarchy so that each sub-unit is counted
+on its own. Cell counts are standard cells including flops, with the SRAM
+macros left out. The coder of this revision and the one before it give the
+figures below. The earlier figures come from the run on commit 375fdc6 and
+the new ones from one run on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -480,48 +480,66 @@ give the figures below.
      - Cells now
      - Flops now
    * - Pass engines, three, with their skip, emit and column modules
-     - 33,328
      - 33,504
-     - 4,099
+     - 34,090
+     - 4,153
    * - Stripe summary
-     - 13,438
      - 3 (three macros)
+     - 3 (one macro)
      - 0
    * - Symbol queues, three
      - 1,101
      - 1,101
      - 294
+   * - Coefficient banks
+     - 24 (24 macros)
+     - 24 (24 macros)
+     - 0
    * - Bank decode, arbiter, summary scan and drain
-     - 27,517
      - 18,323
-     - 363
+     - 17,705
+     - 219
    * - ``hd_bpc``
-     - 75,408
      - 52,955
-     - 4,756
+     - 52,923
+     - 4,666
 
-The reductions come from four changes. The stripe summary moved from flops
-into three 64 x 64 macros (section 3). Each of the 32 bank samples is decoded
-by one shift instead of three masked ORs and a second shift, and the plane
-register holds two shift amounts instead of six 30-bit masks. The summary
-scan merges ROI samples apart from the others and shifts the merged codes
-once instead of shifting the code of every sample. The visited-flag writes
-leave the fill data on the masked coefficient bits, which removes a 128-bit
-mux from every bank.
+The preload adds its row flags, the gate on the next stripe and the mask
+of the right slot to each engine (586 cells in all). The four-group summary
+word removes 144 flops of the summary line and its 192-bit write mux, which
+more than pays for it.
 
-The worst path of the revision before ran from a coefficient bank (5.2 ns
-clock to output) through the summary scan into the register of the top
-plane. It failed by 0.44 ns in the run that found it and met the clock with
-1.61 ns to spare when the unchanged RTL was run again for this revision,
-because the mapping differs from run to run. The counts of the scan now
-pass through a register before the compare with the top plane and the
-summary line, which takes both off the bank path. The worst setup path of
-this revision runs from a coefficient bank into that register (``save_max``),
-through 22 gates, with 3.33 ns of slack at 64 MHz and the slow corner before
-placement. Hold fails by 0.93 ns before placement, as before, on paths that
-the clock tree and hold repair of the layout must fix.
+The macros of the coder are listed below with their areas from the PDK's
+LEF files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Before
+     - Now
+   * - Coefficient banks
+     - 8 x (128 x 138), 24 macros of 256 x 48, 1,700,400 square microns
+     - unchanged
+   * - Stripe summary
+     - 64 x 192, three macros of 64 x 64, 151,467 square microns
+     - 256 x 48 (64 words used), one macro, 70,850 square microns
+
+The banks fill half of each macro, because a bank of 128 words must serve a
+row of a group in one clock and the PDK has no bit-masked macro of 128
+words. Four banks of 256 words fill their macros (12 macros, 850,200 square
+microns) and keep the four rows of a stripe in four banks, but every window
+then needs two or three clocks (370 and 126 of the 496 windows). On the
+bit-plane coder tests that layout coded dense blocks at 0.93 symbols a clock
+and the single bright pixel at 1,334 clocks a plane, over the bound of
+1,216, so it is not used.
+
+The worst setup path runs from a coefficient bank through the summary scan
+into its count register (``save_max``), through 22 gates, with 2.95 ns of
+slack at 64 MHz and the slow corner before placement. Hold fails by 0.93 ns
+before placement, as before, on paths that the clock tree and hold repair
+of the layout must fix.
 
 The budget of 60,000 cells is set for the whole lane, of which this coder
-takes 52,955 cells. The parts that remain largest are listed in
+takes 52,923 cells. The parts that remain largest are listed in
 Hoddesdon-J2K Block-Coding Lane Units, section 8.
-

@@ -445,8 +445,9 @@ The lane is synthesized by ``syn/synth.sh lane`` (the run that ``make synth
 U=lane`` makes), which keeps the hierarchy below the lane, maps it to the
 slow-corner library of the PDK and times it at 64 MHz before placement, on
 data pins only. Cell counts are standard cells including flops, with the
-SRAM macros left out. The lane of this revision and the unchanged lane
-before it, each run once by that script, give the figures below.
+SRAM macros left out. The run on commit 375fdc6 and one run on this
+revision give the figures below. The lane holds 35 macros and 3.80 mm² with
+its cells, against 37 and 3.9 mm² before.
 
 .. list-table::
    :header-rows: 1
@@ -456,16 +457,16 @@ before it, each run once by that script, give the figures below.
      - Cells now
      - Flops now
    * - ``hd_bpc``
-     - 75,408
      - 52,955
-     - 4,756
+     - 52,923
+     - 4,666
    * - ``hd_mq``
-     - 12,267
      - 11,054
+     - 11,009
      - 1,550
    * - ``hd_rdhull``
-     - 7,579
      - 7,504
+     - 7,497
      - 935
    * - ``hd_lane_wr``
      - 6,609
@@ -476,9 +477,9 @@ before it, each run once by that script, give the figures below.
      - 568
      - 230
    * - Lane
-     - 102,431
      - 78,690
-     - 9,114
+     - 78,606
+     - 9,024
 
 The budget of 60,000 cells a lane is not met. The changes of this revision
 are given in Hoddesdon-J2K Bit-Plane Coder (hd_bpc), section 11, and in
@@ -492,8 +493,8 @@ The largest remaining parts are listed below.
      - Cells
      - Cause
    * - Pass engines of ``hd_bpc``, three
-     - 33,504
-     - Each keeps a window of 12 columns by 6 rows of 13-bit samples (4,099
+     - 34,090
+     - Each keeps a window of 12 columns by 6 rows of 13-bit samples (4,153
        flops in all) with its capture and shift muxes, and takes every
        window row through an 8 to 1 mux from the banks.
    * - ``hd_bpc`` around the engines
@@ -509,7 +510,7 @@ The largest remaining parts are listed below.
      - Eight beats of 128 data and 16 strobe bits, in flops because the
        smallest two-port macro takes more area.
 
-The worst setup path has 3.33 ns of slack at the slow corner. It runs from
+The worst setup path has 2.95 ns of slack at the slow corner. It runs from
 a coefficient bank of ``hd_bpc`` through the summary scan into its count
 register, through 22 gates. Hold fails by 0.93 ns before placement, which
 the clock tree and hold repair of the layout must fix.
