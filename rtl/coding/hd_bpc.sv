@@ -37,7 +37,6 @@ module hd_bpc
   localparam int unsigned ENTRY_W = 2 * CB_MAX_LOG2 - 2 - BANK_W;
   localparam int unsigned ENTRIES = 1 << ENTRY_W;
   localparam int unsigned STRIPES_MAX = 1 << (CB_MAX_LOG2 - 2);
-  localparam int unsigned GROUPS_MAX = 1 << (CB_MAX_LOG2 - 2);
   localparam int unsigned STRIPE_IDX_W = CB_MAX_LOG2 - 2;
   localparam int unsigned PASSES = 3;
   localparam int unsigned SYM_W = $bits(hd_sym_t);

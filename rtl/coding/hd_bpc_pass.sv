@@ -9,8 +9,7 @@ module hd_bpc_pass
 #(
     parameter  hd_pass_e    KIND        = PASS_SIG,
     parameter  int unsigned CB_MAX_LOG2 = 6,
-    localparam int unsigned ENTRY_W     = 2 * CB_MAX_LOG2 - 2 - BANK_W,
-    localparam int unsigned GROUPS_MAX  = 1 << (CB_MAX_LOG2 - 2)
+    localparam int unsigned ENTRY_W     = 2 * CB_MAX_LOG2 - 2 - BANK_W
 ) (
     input logic clk,
     input logic rst_n,
