@@ -124,8 +124,8 @@ The memories of one coder are listed below for the default build.
        four visited flags and a plane tag)
      - ``hd_ram_1p``
    * - Stripe summary
-     - 64 words of 192 bits, of which 16 are used (largest and smallest
-       count of 16 groups), three 64 x 64 macros
+     - 256 words of 48 bits, of which 64 are used (largest and smallest
+       count of four groups of a stripe), one 256 x 48 macro
      - ``hd_ram_1p``
 
 A fill beat ``a`` is stored in bank ``(a[2:0] + a[5:3] + a[8:6] + a[9]) mod 8``
@@ -163,10 +163,14 @@ its magnitude is above one. Every engine that reads is in that
 plane, because a plane starts only after the passes of the plane before have
 made their last reads (section 5). The checker asserts both rules. The
 stripe summary is written only during the scan and read only while the block
-is coded, so one port serves both. It is collected over the groups of a
-stripe and written as one word. With 16 stripes it is declared at the depth
-of the 64-word macro, because three such macros take 151,487 square microns
-against 290,131 for the same summary in flops (``syn/synth.sh lane``).
+is coded, so one port serves both. Each word holds four groups of a stripe,
+and the scan writes a word after every fourth group and after the last group
+of a stripe. An engine fetches the words of the next stripe one a clock,
+as many as the block has groups (one to four), while it codes the current
+stripe. The 64 words of the default build are declared at the depth of the
+256-word macro, because one 256 x 48 macro (70,850 square microns) is
+smaller than the three 64 x 64 macros (151,467) of a 192-bit word or the
+same bits in flops.
 
 Each pass engine reads whole groups (four columns, six rows) and keeps three
 decoded groups in its window: the group before the current one, the current
@@ -258,6 +262,16 @@ position is reached when every column before it has been written.
      - as the refinement pass, and the refinement pass has reached (s, end(g))
        or finished the plane
 
+A preload of group 0 of stripe s + 1 is a read of that group and waits for
+the rule of stripe s + 1, not of the stripe being coded. At minimum lag the
+refinement pass at stripe 1, column 63 would otherwise read rows 7 to 12
+while the significance pass is still at stripe 3, column 1, and see a
+diagonal neighbour in row 12 that becomes significant in this plane as
+insignificant. The waiting preload is dropped at the stripe change, so the
+lag grows only where the preload would break it. The significance pass
+gates its own preload on its writes of the last row of the stripe, so it
+gains nothing on blocks one group wide.
+
 The position of the significance pass is published one clock after the column
 is coded, which is the clock in which its visited-flag writes reach the
 banks. A read issued after that clock returns the written flags. A column is
@@ -322,8 +336,17 @@ search takes a clock to reach its first such column. A search for the next group
 except that the next group in order is entered without one once the fourth
 column of a group has been coded. After the last column of the last group of
 a stripe the engine enters the next stripe in the same clock, without a
-search clock. Each stripe still adds about three clocks for its first window
-load, which is what limits blocks four and eight columns wide (section 10).
+search clock.
+
+While an engine codes the last group of a stripe, the right slot of its
+window holds no neighbour, and the engine loads the first group of the next
+stripe into it (the preload). When the last column has been coded and the
+next stripe's group vector shows that its first group is visited, the
+preloaded group becomes the current one in the same clock and the engine
+codes its first column in the next clock. A preload that has not finished,
+or a first group that is not visited, leaves the stripe change to the
+ordinary search and load, which costs about three clocks. The preload obeys
+the gating rules of the stripe it reads (section 5).
 
 For a 64 x 64 block whose only non-zero sample is one bright pixel, the
 cleanup pass visits every column, and the other passes cost a few clocks a
@@ -382,9 +405,18 @@ to 64 samples on each side, with 4 x 4 to 64 x 64 areas, every band, Mb from
 ``sym`` and ``dist_ready`` backpressure. Three builds run in the same bench:
 the default one, one with ``QUEUE_DEPTH`` of 1, and one with ``CB_MAX_LOG2``
 of 4. Blocks are also abandoned by ``flush`` or reset in mid-block, and the
-next fill starts in the first clock after. The checkers bound into the design
+next fill starts in the first clock after. The test ``bpc_lag_u2`` codes one 64 x 64 block of two planes built for
+the minimum lag at a stripe change. In the last plane the refinement pass
+ends stripe 1 at column 63 and wants the first group of stripe 2 while the
+significance pass is held in the first group of stripe 3, because the
+testbench holds ``sym`` low from the clock in which the significance pass
+enters stripe 3. Row 12, column 2 becomes significant there and is the only
+significant neighbour of row 11, column 1, whose refinement context must be
+15. The test fails unless the refinement preload was seen waiting for the
+lag, and with the wait removed from the RTL it stops on the lag assertion of
+the refinement pass. The checkers bound into the design
 assert the stream handshakes, the zero bit-plane order, the lag of every
-coded column, that no bank is read in a clock in which it is written, that
+coded column and of every window read, the preload included, that no bank is read in a clock in which it is written, that
 every engine that reads is in the plane last started, and that the stripe
 summary is never read and written in one clock.
 
@@ -403,7 +435,7 @@ blocks is specified.
    * - Dense 12-bit noise, 64 x 64, three blocks
      - 0.96 symbols a clock
    * - One bright pixel, 64 x 64, 12 planes
-     - 1,154 to 1,174 clocks a plane, bound 1,216
+     - 1,162 to 1,186 clocks a plane, bound 1,216
 
 The width test gives the figures below, for blocks 64 rows high.
 
@@ -413,20 +445,19 @@ The width test gives the figures below, for blocks 64 rows high.
    * - Block width
      - Symbols a clock
    * - 4
-     - 0.85
+     - 0.87
    * - 8
-     - 0.90
+     - 0.92
    * - 16
-     - 0.93
+     - 0.94
    * - 32
      - 0.96
    * - 64
      - 0.96
 
-A narrow block loses about three clocks in every stripe of every pass to
-the first window load of the stripe, and a group search. Loading the first
-group of the next stripe while the last column of a stripe is coded would
-remove most of this and has not been built.
+Before the preload of section 7 the same test gave 0.85, 0.90, 0.93, 0.95
+and 0.96. A block one group wide gains least, because its significance pass
+can preload only after the last column of the stripe (section 5).
 
 Gate-level simulation has not been run. Area and timing are given in
 section 11.
@@ -434,11 +465,12 @@ section 11.
 11. Area and Timing
 ===================
 
-The coder is synthesized inside one lane by ``syn/synth.sh lane``, which
-keeps the hierarchy so that each sub-unit is counted on its own. Cell counts
-are standard cells including flops, with the SRAM macros left out. The
-coder of this revision and the one before it, each run once by that script,
-give the figures below.
+The coder is synthesized inside one lane by ``syn/synth.sh lane`` (``make
+synth U=lane``), which keeps the hierarchy so that each sub-unit is counted
+on its own. Cell counts are standard cells including flops, with the SRAM
+macros left out. The coder of this revision and the one before it give the
+figures below. The earlier figures come from the run on commit 375fdc6 and
+the new ones from one run on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -448,48 +480,66 @@ give the figures below.
      - Cells now
      - Flops now
    * - Pass engines, three, with their skip, emit and column modules
-     - 33,328
      - 33,504
-     - 4,099
+     - 34,090
+     - 4,153
    * - Stripe summary
-     - 13,438
      - 3 (three macros)
+     - 3 (one macro)
      - 0
    * - Symbol queues, three
      - 1,101
      - 1,101
      - 294
+   * - Coefficient banks
+     - 24 (24 macros)
+     - 24 (24 macros)
+     - 0
    * - Bank decode, arbiter, summary scan and drain
-     - 27,517
      - 18,323
-     - 363
+     - 17,705
+     - 219
    * - ``hd_bpc``
-     - 75,408
      - 52,955
-     - 4,756
+     - 52,923
+     - 4,666
 
-The reductions come from four changes. The stripe summary moved from flops
-into three 64 x 64 macros (section 3). Each of the 32 bank samples is decoded
-by one shift instead of three masked ORs and a second shift, and the plane
-register holds two shift amounts instead of six 30-bit masks. The summary
-scan merges ROI samples apart from the others and shifts the merged codes
-once instead of shifting the code of every sample. The visited-flag writes
-leave the fill data on the masked coefficient bits, which removes a 128-bit
-mux from every bank.
+The preload adds its row flags, the gate on the next stripe and the mask
+of the right slot to each engine (586 cells in all). The four-group summary
+word removes 144 flops of the summary line and its 192-bit write mux, which
+more than pays for it.
 
-The worst path of the revision before ran from a coefficient bank (5.2 ns
-clock to output) through the summary scan into the register of the top
-plane. It failed by 0.44 ns in the run that found it and met the clock with
-1.61 ns to spare when the unchanged RTL was run again for this revision,
-because the mapping differs from run to run. The counts of the scan now
-pass through a register before the compare with the top plane and the
-summary line, which takes both off the bank path. The worst setup path of
-this revision runs from a coefficient bank into that register (``save_max``),
-through 22 gates, with 3.33 ns of slack at 64 MHz and the slow corner before
-placement. Hold fails by 0.93 ns before placement, as before, on paths that
-the clock tree and hold repair of the layout must fix.
+The macros of the coder are listed below with their areas from the PDK's
+LEF files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Before
+     - Now
+   * - Coefficient banks
+     - 8 x (128 x 138), 24 macros of 256 x 48, 1,700,400 square microns
+     - unchanged
+   * - Stripe summary
+     - 64 x 192, three macros of 64 x 64, 151,467 square microns
+     - 256 x 48 (64 words used), one macro, 70,850 square microns
+
+The banks fill half of each macro, because a bank of 128 words must serve a
+row of a group in one clock and the PDK has no bit-masked macro of 128
+words. Four banks of 256 words fill their macros (12 macros, 850,200 square
+microns) and keep the four rows of a stripe in four banks, but every window
+then needs two or three clocks (370 and 126 of the 496 windows). On the
+bit-plane coder tests that layout coded dense blocks at 0.93 symbols a clock
+and the single bright pixel at 1,334 clocks a plane, over the bound of
+1,216, so it is not used.
+
+The worst setup path runs from a coefficient bank through the summary scan
+into its count register (``save_max``), through 22 gates, with 2.95 ns of
+slack at 64 MHz and the slow corner before placement. Hold fails by 0.93 ns
+before placement, as before, on paths that the clock tree and hold repair
+of the layout must fix.
 
 The budget of 60,000 cells is set for the whole lane, of which this coder
-takes 52,955 cells. The parts that remain largest are listed in
+takes 52,923 cells. The parts that remain largest are listed in
 Hoddesdon-J2K Block-Coding Lane Units, section 8.
-
