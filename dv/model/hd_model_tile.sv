@@ -112,7 +112,6 @@ class hd_model_tile;
   hd_model_packet    packet_pool       [         $];
   hd_model_bitwriter header_bits;
   int                tile_parts;
-  int                packet_blocks     [         $];
 
   // Budget bytes of the first tile-part's header, set by the caller
   longint unsigned   first_part_header;
@@ -688,8 +687,8 @@ class hd_model_tile;
       set_threshold_points(l, hi);
       if (!fill_steps) continue;
 
-      // fill step 1: next hull point of each block in packet order
-      order = packet_blocks;
+      // fill step 1: next hull point of each block in canonical order
+      canonical_blocks(order);
       foreach (order[i]) begin
         blk = blocks[order[i]];
         candidate = next_hull(blk, blk.layer_end[l]);
@@ -720,6 +719,7 @@ class hd_model_tile;
     int              saved_end;
     int              saved_bytes;
     bit              whole;
+    int              order       [$];
     hd_model_block   blk;
 
     budget = job.budget[l];
@@ -733,8 +733,9 @@ class hd_model_tile;
 
     fill_case[l] = FILL_HEADER_BITS;
     fill_note[l] = $sformatf("no block's smallest step fits the %0d bytes left", effective - total);
-    foreach (packet_blocks[i]) begin
-      blk = blocks[packet_blocks[i]];
+    canonical_blocks(order);
+    foreach (order[i]) begin
+      blk = blocks[order[i]];
       pass = blk.layer_end[l];
       if (pass >= blk.passes || blk.layer_bytes[l] >= 0) continue;
 
@@ -857,6 +858,20 @@ class hd_model_tile;
     return count * each;
   endfunction
 
+  // Blocks by component, resolution, precinct, then band by band in raster
+  // order, which the fill steps follow whatever the progression
+  function void canonical_blocks(ref int order[$]);
+    hd_model_precinct prc;
+    order.delete();
+    for (int c = 0; c < job.ncomp; c++)
+    for (int r = 0; r <= job.comp[c].levels; r++)
+    foreach (precincts[c][r][p]) begin
+      prc = precincts[c][r][p];
+      for (int b = 0; b < prc.bands; b++)
+      foreach (prc.blocks[b][i]) order.push_back(prc.blocks[b][i]);
+    end
+  endfunction
+
   // Pass count of the block's last hull point at or above the threshold
   function void set_threshold_points(int l, int threshold);
     int point;
@@ -923,7 +938,6 @@ class hd_model_tile;
         prc.zero_planes[b].update();
       end
     end
-    packet_blocks.delete();
     foreach (order[i]) begin
       if (order[i].layer >= layer_count) continue;
       pkt = reuse_packet(packets.size());
@@ -934,11 +948,6 @@ class hd_model_tile;
       pkt.nsop = packets.size() % 65536;
       code_packet(pkt);
       packets.push_back(pkt);
-      if (pkt.layer == layer_count - 1) begin
-        prc = precincts[pkt.comp][pkt.res][pkt.precinct];
-        for (int b = 0; b < prc.bands; b++)
-        foreach (prc.blocks[b][k]) packet_blocks.push_back(prc.blocks[b][k]);
-      end
     end
     split_parts();
   endfunction
