@@ -36,3 +36,18 @@ bind hd_rate hd_rate_chk u_chk (
     .searched     (searched),
     .threshold    (threshold)
 );
+
+// clocks of the stage by step, one PERF line a tile
+bind hd_rate hd_rate_perf_chk u_perf_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .job_valid (job.valid),
+    .job_ready (job.ready),
+    .done_valid(done.valid),
+    .done_ready(done.ready),
+    .step      (u_ctrl.step),
+    .sweep_go  (sweep_go),
+    .impossible(impossible),
+    .fallback  (1'b0)
+);

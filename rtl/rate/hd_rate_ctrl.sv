@@ -115,6 +115,23 @@ module hd_rate_ctrl
   logic        fits_unstuffed;
 
   assign busy = state != ST_IDLE;
+
+  // step in hand, read by the bound checker's clock count
+  /* verilator lint_off UNUSEDSIGNAL */
+  hd_rate_step_e step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    case (state)
+      ST_LAYER, ST_PREPARE, ST_PREPARE_WAIT: step = STEP_PREPARE;
+      ST_BASE, ST_EFFECTIVE, ST_BASE_CHECK: step = STEP_BASE;
+      ST_SEARCH: step = STEP_SEARCH;
+      ST_HULL: step = STEP_FILL1;
+      ST_WHOLE, ST_CUT_MID, ST_CUT_SEARCH, ST_CUT_BYTE, ST_CUT_WAIT, ST_CUT_TRY: step = STEP_FILL2;
+      ST_COMMIT: step = STEP_COMMIT;
+      default: step = STEP_IDLE;
+    endcase
+  end
   assign searching = state == ST_SEARCH;
   assign search_lo = lo;
   assign search_hi = hi;

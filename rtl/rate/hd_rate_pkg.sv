@@ -64,6 +64,18 @@ package hd_rate_pkg;
     RUN_TRIAL
   } hd_rate_run_e;
 
+  // Step of the layer sequence, for the clock count of the bound checker
+  typedef enum logic [2:0] {
+    STEP_IDLE,
+    STEP_PREPARE,
+    STEP_BASE,
+    STEP_SEARCH,
+    STEP_FILL1,
+    STEP_EXACT,
+    STEP_FILL2,
+    STEP_COMMIT
+  } hd_rate_step_e;
+
   // Block record: placement in the pass cache and the committed contribution
   typedef struct packed {
     logic [PASS_W-1:0]  passes;
