@@ -147,6 +147,7 @@ module hd_rate_perf_chk
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       active <= 1'b0;
+      if (!rst_n) tiles <= 0;
     end else begin
       if (job_valid && job_ready) begin
         active       <= 1'b1;
@@ -175,6 +176,5 @@ module hd_rate_perf_chk
     end
   end
 
-  initial tiles = 0;
 
 endmodule

@@ -190,6 +190,7 @@ module hd_rate
   hd_t2_hdr_if hdr_bus ();
 
   logic                      walk_go;
+  logic                      commit;
   logic                      sweep_go;
   logic                      walk_started;
   logic                      walk_tile;
@@ -216,6 +217,7 @@ module hd_rate
       .layer_start (sweep_go),
       .layer       (walk_layer),
       .one_packet  (one_packet),
+      .progression (commit),
       .resume      (resume),
       .busy        (walk_busy),
       .parked      (parked),
@@ -230,7 +232,6 @@ module hd_rate
   );
 
   hd_rate_sweep_e                      sweep;
-  logic                                commit;
   logic                                keep;
   logic           [THRESH_W-1:0]       sweep_threshold;
   logic           [   BLOCK_W:0]       fill_from;

@@ -17,6 +17,9 @@ module hd_rate_walk
     input  logic                           layer_start,
     input  logic              [       3:0] layer,
     input  logic                           one_packet,
+    // the commit sweep walks the job's order, so its fill records come in
+    // the order of hd_t2's walk
+    input  logic                           progression,
     input  logic                           resume,
     output logic                           busy,
     output logic                           parked,
@@ -51,6 +54,7 @@ module hd_rate_walk
 
   state_e                     state;
   logic                       geom_started;
+  logic                       cn_start;
   hd_rate_run_e               run_q;
   logic                       next_packet;
   logic                       redo;
@@ -77,7 +81,30 @@ module hd_rate_walk
   logic                       iter_ready;
   logic                       iter_done;
   logic                       precinct_start;
+  logic                       precinct_replay;
   logic                       precinct_done;
+  logic                       use_iter;
+
+  // canonical order: component, resolution, precincts in raster order
+  logic          [COMP_W-1:0] cn_comp;
+  logic          [ RES_W-1:0] cn_res;
+  logic          [GRID_W-1:0] cn_px;
+  logic          [GRID_W-1:0] cn_py;
+  logic                       cn_ready;
+  logic                       cn_done;
+  logic                       cn_check;
+  logic                       cn_valid;
+  logic                       cn_last_cr;
+  logic                       cn_advance;
+  logic          [COMP_W-1:0] sel_comp;
+  logic          [ RES_W-1:0] sel_res;
+  logic          [GRID_W-1:0] pk_px;
+  logic          [GRID_W-1:0] pk_py;
+
+  assign sel_comp = use_iter ? it_comp : cn_comp;
+  assign sel_res  = use_iter ? it_res : cn_res;
+  assign pk_px    = use_iter ? it_px : cn_px;
+  assign pk_py    = use_iter ? it_py : cn_py;
 
   hd_t2_geom u_geom (
       .clk     (clk),
@@ -86,15 +113,74 @@ module hd_rate_walk
       .start   (state == ST_GEOM && !geom_started),
       .job     (job),
       .ready   (geom_ready),
-      .sel_comp(it_comp),
-      .sel_res (it_res),
+      .sel_comp(sel_comp),
+      .sel_res (sel_res),
       .sel_band(sel_band),
       .band    (band),
       .res     (res)
   );
 
-  // A sweep takes the packets of one layer in the job's order, which is the
-  // order of the fill steps.
+  assign cn_valid   = (int'(cn_comp) < int'(job.ncomp)) && (cn_res <= job.comp[cn_comp].levels) &&
+                      (res.x1 != res.x0) && (res.y1 != res.y0);
+  assign cn_last_cr = (int'(cn_comp) + 1 >= int'(job.ncomp)) &&
+                      (cn_res >= job.comp[cn_comp].levels);
+
+  // One precinct a clock; a component and resolution without precincts costs
+  // a clock of its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cn_comp  <= '0;
+      cn_res   <= '0;
+      cn_px    <= '0;
+      cn_py    <= '0;
+      cn_ready <= 1'b0;
+      cn_done  <= 1'b0;
+      cn_check <= 1'b0;
+    end else if (cn_start) begin
+      cn_comp  <= '0;
+      cn_res   <= '0;
+      cn_ready <= 1'b0;
+      cn_done  <= 1'b0;
+      cn_check <= 1'b1;
+    end else if (cn_check) begin
+      if (cn_valid) begin
+        cn_px    <= res.x0;
+        cn_py    <= res.y0;
+        cn_ready <= 1'b1;
+        cn_check <= 1'b0;
+      end else if (cn_last_cr) begin
+        cn_done  <= 1'b1;
+        cn_check <= 1'b0;
+      end else if (cn_res >= job.comp[cn_comp].levels) begin
+        cn_res  <= '0;
+        cn_comp <= cn_comp + 1'b1;
+      end else begin
+        cn_res <= cn_res + 1'b1;
+      end
+    end else if (cn_ready && cn_advance) begin
+      if (cn_px + 1'b1 < res.x1) begin
+        cn_px <= cn_px + 1'b1;
+      end else if (cn_py + 1'b1 < res.y1) begin
+        cn_px <= res.x0;
+        cn_py <= cn_py + 1'b1;
+      end else begin
+        cn_ready <= 1'b0;
+        if (cn_last_cr) begin
+          cn_done <= 1'b1;
+        end else begin
+          cn_check <= 1'b1;
+          if (cn_res >= job.comp[cn_comp].levels) begin
+            cn_res  <= '0;
+            cn_comp <= cn_comp + 1'b1;
+          end else begin
+            cn_res <= cn_res + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The commit sweep takes the packets of one layer in the job's order.
   hd_t2_iter #(
       .DRY(1'b1)
   ) u_iter (
@@ -103,12 +189,12 @@ module hd_rate_walk
       .flush(flush),
       .job(job),
       .res(res),
-      .start_pre(state == ST_GEOM && geom_started && geom_ready),
-      .start_pkt(layer_start && !resuming),
+      .start_pre(1'b0),
+      .start_pkt(layer_start && !resuming && progression),
       .one_layer(1'b1),
       .walk_layer(layer),
-      .advance  ((state == ST_LAYOUT_WALK && precinct_done) ||
-                 (iter_ready && ((state == ST_PACKET && 4'(it_layer) != layer) || next_packet))),
+      .advance  (use_iter && iter_ready &&
+                 ((state == ST_PACKET && 4'(it_layer) != layer) || next_packet)),
       .ready(iter_ready),
       .done(iter_done),
       .it_comp(it_comp),
@@ -121,21 +207,21 @@ module hd_rate_walk
 
   hd_t2_walk_if inner ();
 
-  hd_t2_walk u_walk (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .start(precinct_start),
-      .with_band(1'b1),
+  hd_rate_blocks u_blocks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .setup      (precinct_start),
+      .replay     (precinct_replay),
       .block_op   ((state == ST_LAYOUT_WALK) ? COP_LAYOUT :
                    (state == ST_CODE_WALK) ? COP_CODE : COP_MARK),
-      .single_band(it_res == '0),
-      .px(it_px),
-      .py(it_py),
-      .sel_band(sel_band),
-      .band(band),
-      .walk(inner),
-      .done(precinct_done)
+      .single_band(sel_res == '0),
+      .px         (pk_px),
+      .py         (pk_py),
+      .sel_band   (sel_band),
+      .band       (band),
+      .walk       (inner),
+      .done       (precinct_done)
   );
 
   // The packet found by a search is walked again, with the kept
@@ -143,15 +229,19 @@ module hd_rate_walk
   assign redo = state == ST_CLOSE && walk.ready && run_q == RUN_SEARCH && found;
   assign next_packet = state == ST_CLOSE && walk.ready &&
                        (run_q == RUN_FULL || (run_q == RUN_SEARCH && !found));
+  assign cn_advance = (!use_iter && next_packet) || (state == ST_LAYOUT_WALK && precinct_done);
 
   // A one-packet sweep whose block lies at or after the packet of the last
-  // one takes up the search at that packet, which the iterator still holds.
+  // one takes up the search at that packet, which the order still holds.
   assign resuming = state == ST_IDLE && layer_start && one_packet && resume && parked;
 
-  assign precinct_start = resuming || (state == ST_LAYOUT && iter_ready) ||
-                          (state == ST_PACKET && iter_ready && 4'(it_layer) == layer) ||
-                          (state == ST_OPENED && nonempty && run_q != RUN_SEARCH) || redo ||
-                          (state == ST_TRIAL && walk.ready);
+  // a new precinct is set up; the same precinct is walked again from its
+  // set-up
+  assign precinct_start = (state == ST_LAYOUT && cn_ready) ||
+                          (state == ST_PACKET && !use_iter && cn_ready) ||
+                          (state == ST_PACKET && use_iter && iter_ready && 4'(it_layer) == layer);
+  assign precinct_replay = resuming || (state == ST_OPENED && nonempty && run_q != RUN_SEARCH) ||
+                           redo || (state == ST_TRIAL && walk.ready);
 
   // ---------------------------------------------------------------------------
   // Operations
@@ -160,13 +250,15 @@ module hd_rate_walk
   logic walking;
 
   assign walking = state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK};
+  assign cn_start = (state == ST_CLEAR && walk.ready) ||
+                    (state == ST_IDLE && layer_start && !resuming && !tile_start);
   assign walk.valid = walking ? inner.valid :
                       (state inside {ST_CLEAR, ST_OPEN, ST_CLOSE, ST_TRIAL});
   assign walk.op     = walking ? inner.op :
                        (state == ST_CLEAR) ? COP_CLEAR : (state == ST_OPEN) ? COP_OPEN :
                        (state == ST_TRIAL) ? COP_TRIAL : COP_CLOSE;
   assign inner.ready = walking && walk.ready;
-  assign packet_layer = it_layer;
+  assign packet_layer = use_iter ? it_layer : 5'(layer);
   assign walk.width = inner.width;
   assign walk.height = inner.height;
   assign walk.base = inner.base;
@@ -179,9 +271,9 @@ module hd_rate_walk
   // Tile-parts are binned as the job's split rule gives, whatever the order
   // of the walk.
   assign packet_bin = !job.tp_split ? '0 :
-                    (job.prog == PROG_LRCP) ? PART_W'(it_layer) :
-                    (job.prog == PROG_CPRL) ? PART_W'(it_comp) :
-                    (job.prog == PROG_PCRL) ? '0 : PART_W'(it_res);
+                    (job.prog == PROG_LRCP) ? PART_W'(layer) :
+                    (job.prog == PROG_CPRL) ? PART_W'(sel_comp) :
+                    (job.prog == PROG_PCRL) ? '0 : PART_W'(sel_res);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -195,10 +287,12 @@ module hd_rate_walk
       run_q        <= RUN_FULL;
       drained      <= 1'b0;
       parked       <= 1'b0;
+      use_iter     <= 1'b0;
     end else begin
       case (state)
         ST_IDLE: begin
           if (tile_start) begin
+            use_iter     <= 1'b0;
             geom_started <= 1'b0;
             run_q        <= RUN_FULL;
             parked       <= 1'b0;
@@ -207,6 +301,7 @@ module hd_rate_walk
             run_q <= RUN_SEARCH;
             state <= ST_MARK_WALK;
           end else if (layer_start) begin
+            use_iter <= progression;
             packet <= '0;
             run_q  <= one_packet ? RUN_SEARCH : RUN_FULL;
             parked <= 1'b0;
@@ -229,9 +324,9 @@ module hd_rate_walk
 
         // every precinct once, for the zero bit-plane trees
         ST_LAYOUT: begin
-          if (iter_done) begin
+          if (cn_done) begin
             state <= ST_IDLE;
-          end else if (iter_ready) begin
+          end else if (cn_ready) begin
             state <= ST_LAYOUT_WALK;
           end
         end
@@ -245,7 +340,14 @@ module hd_rate_walk
         // Packets of other layers are passed over, and the walk ends after
         // the last packet of the layer.
         ST_PACKET: begin
-          if (iter_done || (iter_ready && 4'(it_layer) > layer) || (iter_ready && it_layer[4])) begin
+          if (!use_iter) begin
+            if (cn_done) begin
+              state <= ST_IDLE;
+            end else if (cn_ready) begin
+              state <= ST_MARK_WALK;
+            end
+          end else if (iter_done || (iter_ready && 4'(it_layer) > layer) ||
+                       (iter_ready && it_layer[4])) begin
             state <= ST_IDLE;
           end else if (iter_ready && 4'(it_layer) == layer) begin
             state <= ST_MARK_WALK;
@@ -312,6 +414,267 @@ module hd_rate_walk
         end
 
         default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+endmodule
+
+// =============================================================================
+// hd_rate_blocks.sv
+// Bands and blocks of one precinct, a beat a clock, set up once a packet
+// =============================================================================
+
+module hd_rate_blocks
+  import hd_pkg::*;
+  import hd_t2_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           flush,
+    // set up the bands of a precinct, then walk them
+    input  logic                           setup,
+    // walk the bands of the precinct set up last again
+    input  logic                           replay,
+    input  hd_coder_op_e                   block_op,
+    input  logic                           single_band,
+    input  logic              [GRID_W-1:0] px,
+    input  logic              [GRID_W-1:0] py,
+    output logic              [       1:0] sel_band,
+    input  hd_band_grid_t                  band,
+           hd_t2_walk_if.iter              walk,
+    output logic                           done
+);
+
+  typedef enum logic [1:0] {
+    B_IDLE,
+    B_SETUP,
+    B_WALK,
+    B_DONE
+  } state_e;
+
+  typedef struct packed {
+    logic               empty;
+    logic [CELL_W-1:0]  width;
+    logic [CELL_W-1:0]  height;
+    logic [BLOCK_W-1:0] leaf_base;
+    logic [BLOCK_W-1:0] first_k;
+    logic [BLOCK_W-1:0] stride;
+  } band_setup_t;
+
+  state_e                       state;
+  band_setup_t [           2:0] bands;
+
+  // ---------------------------------------------------------------------------
+  // Set-up pipeline: clip, products, bases, one band a clock
+  // ---------------------------------------------------------------------------
+
+  logic        [           2:0] feed;
+  logic        [           1:0] s1_band;
+  logic                         s1_valid;
+  logic        [ GRID_W-1:0]    s1_x0;
+  logic        [ GRID_W-1:0]    s1_y0;
+  logic        [ GRID_W-1:0]    s1_cx0;
+  logic        [ GRID_W-1:0]    s1_cx1;
+  logic        [ GRID_W-1:0]    s1_cy0;
+  logic        [ GRID_W-1:0]    s1_cy1;
+  logic        [ GRID_W-1:0]    s1_bw;
+  logic        [BLOCK_W-1:0]    s1_kbase;
+  logic        [           1:0] s2_band;
+  logic                         s2_valid;
+  logic                         s2_empty;
+  logic        [ CELL_W-1:0]    s2_width;
+  logic        [ CELL_W-1:0]    s2_height;
+  logic        [BLOCK_W-1:0]    s2_rows;
+  logic        [BLOCK_W-1:0]    s2_cols;
+  logic        [BLOCK_W-1:0]    s2_left;
+  logic        [BLOCK_W-1:0]    s2_kbase;
+  logic        [BLOCK_W-1:0]    s2_bw;
+  logic        [GRID_W+15:0]    span_x0;
+  logic        [GRID_W+15:0]    span_x1;
+  logic        [GRID_W+15:0]    span_y0;
+  logic        [GRID_W+15:0]    span_y1;
+  logic        [           1:0] last_band;
+
+  assign last_band = single_band ? 2'd0 : 2'd2;
+  assign span_x0   = (GRID_W + 16)'(px) << band.xshift;
+  assign span_x1   = (GRID_W + 16)'(px + 1'b1) << band.xshift;
+  assign span_y0   = (GRID_W + 16)'(py) << band.yshift;
+  assign span_y1   = (GRID_W + 16)'(py + 1'b1) << band.yshift;
+  assign sel_band  = feed[1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      feed     <= 3'd4;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s1_band  <= '0;
+      s2_band  <= '0;
+      s1_x0    <= '0;
+      s1_y0    <= '0;
+      s1_cx0   <= '0;
+      s1_cx1   <= '0;
+      s1_cy0   <= '0;
+      s1_cy1   <= '0;
+      s1_bw    <= '0;
+      s1_kbase <= '0;
+      s2_empty <= 1'b0;
+      s2_width <= '0;
+      s2_height <= '0;
+      s2_rows  <= '0;
+      s2_cols  <= '0;
+      s2_left  <= '0;
+      s2_kbase <= '0;
+      s2_bw    <= '0;
+      bands    <= '0;
+    end else begin
+      // one band enters the pipeline a clock
+      if (setup) begin
+        feed <= 3'd0;
+      end else if (!feed[2]) begin
+        feed <= (feed[1:0] == last_band) ? 3'd4 : feed + 1'b1;
+      end
+
+      // stage 1: the precinct's cells clipped to the band
+      s1_valid <= !feed[2] && !setup;
+      s1_band  <= feed[1:0];
+      s1_x0    <= band.x0;
+      s1_y0    <= band.y0;
+      s1_cx0   <= (span_x0 > (GRID_W + 16)'(band.x0)) ? GRID_W'(span_x0) : band.x0;
+      s1_cy0   <= (span_y0 > (GRID_W + 16)'(band.y0)) ? GRID_W'(span_y0) : band.y0;
+      s1_cx1   <= (span_x1 < (GRID_W + 16)'(band.x1)) ? GRID_W'(span_x1) : band.x1;
+      s1_cy1   <= (span_y1 < (GRID_W + 16)'(band.y1)) ? GRID_W'(span_y1) : band.y1;
+      s1_bw    <= band.x1 - band.x0;
+      s1_kbase <= band.kbase;
+
+      // stage 2: the products of the leaf base and of the first block
+      s2_valid  <= s1_valid;
+      s2_band   <= s1_band;
+      s2_empty  <= s1_cx1 <= s1_cx0 || s1_cy1 <= s1_cy0;
+      s2_width  <= CELL_W'(s1_cx1 - s1_cx0);
+      s2_height <= CELL_W'(s1_cy1 - s1_cy0);
+      s2_rows   <= BLOCK_W'(BLOCK_W'(s1_cy0 - s1_y0) * BLOCK_W'(s1_bw));
+      s2_cols   <= BLOCK_W'(BLOCK_W'(s1_cx0 - s1_x0) * BLOCK_W'(s1_cy1 - s1_cy0));
+      s2_left   <= BLOCK_W'(s1_cx0 - s1_x0);
+      s2_kbase  <= s1_kbase;
+      s2_bw     <= BLOCK_W'(s1_bw);
+
+      // stage 3: the band's set-up
+      if (setup) begin
+        for (int b = 0; b < 3; b++) bands[b].empty <= 1'b1;
+      end else if (s2_valid) begin
+        bands[s2_band].empty     <= s2_empty;
+        bands[s2_band].width     <= s2_width;
+        bands[s2_band].height    <= s2_height;
+        bands[s2_band].leaf_base <= s2_kbase + s2_rows + s2_cols;
+        bands[s2_band].first_k   <= s2_kbase + s2_rows + s2_left;
+        bands[s2_band].stride    <= s2_bw;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk: a band beat, then the band's blocks in raster order
+  // ---------------------------------------------------------------------------
+
+  logic [        1:0] cur;
+  logic               head;
+  logic [ CELL_W-1:0] cx;
+  logic [ CELL_W-1:0] cy;
+  logic [BLOCK_W-1:0] row_k;
+  logic [BLOCK_W-1:0] block_k;
+  logic               fire;
+  logic [        2:0] next_band;
+  logic [        2:0] first_band;
+  logic               setup_done;
+
+  // first band at or after b that holds blocks, or 4 for none
+  function automatic logic [2:0] band_from(input logic [2:0] b, input band_setup_t [2:0] set,
+                                           input logic [1:0] last);
+    logic [2:0] found;
+    found = 3'd4;
+    for (int i = 2; i >= 0; i--) begin
+      if (3'(i) >= b && 2'(i) <= last && !set[i].empty) found = 3'(i);
+    end
+    return found;
+  endfunction
+
+  assign fire       = walk.valid && walk.ready;
+  assign next_band  = band_from(3'(cur) + 3'd1, bands, last_band);
+  assign first_band = band_from(3'd0, bands, last_band);
+  assign setup_done = feed[2] && !s1_valid && !s2_valid;
+  assign done       = state == B_DONE;
+
+  assign walk.valid  = state == B_WALK;
+  assign walk.op     = head ? COP_BAND : block_op;
+  assign walk.width  = bands[cur].width;
+  assign walk.height = bands[cur].height;
+  assign walk.base   = bands[cur].leaf_base;
+  assign walk.block  = block_k;
+  assign walk.x      = cx;
+  assign walk.y      = cy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state   <= B_IDLE;
+      cur     <= '0;
+      head    <= 1'b0;
+      cx      <= '0;
+      cy      <= '0;
+      row_k   <= '0;
+      block_k <= '0;
+    end else begin
+      case (state)
+        B_IDLE, B_DONE: begin
+          if (setup) begin
+            state <= B_SETUP;
+          end else if (replay) begin
+            state <= B_SETUP;
+          end
+        end
+
+        B_SETUP: begin
+          if (setup_done) begin
+            if (first_band[2]) begin
+              state <= B_DONE;
+            end else begin
+              cur     <= first_band[1:0];
+              head    <= 1'b1;
+              cx      <= '0;
+              cy      <= '0;
+              row_k   <= bands[first_band[1:0]].first_k;
+              block_k <= bands[first_band[1:0]].first_k;
+              state   <= B_WALK;
+            end
+          end
+        end
+
+        B_WALK: begin
+          if (fire) begin
+            if (head) begin
+              head <= 1'b0;
+            end else if (cx + 1'b1 < bands[cur].width) begin
+              cx      <= cx + 1'b1;
+              block_k <= block_k + 1'b1;
+            end else if (cy + 1'b1 < bands[cur].height) begin
+              cx      <= '0;
+              cy      <= cy + 1'b1;
+              row_k   <= row_k + bands[cur].stride;
+              block_k <= row_k + bands[cur].stride;
+            end else if (next_band[2]) begin
+              state <= B_DONE;
+            end else begin
+              cur     <= next_band[1:0];
+              head    <= 1'b1;
+              cx      <= '0;
+              cy      <= '0;
+              row_k   <= bands[next_band[1:0]].first_k;
+              block_k <= bands[next_band[1:0]].first_k;
+            end
+          end
+        end
+
+        default: state <= B_IDLE;
       endcase
     end
   end
