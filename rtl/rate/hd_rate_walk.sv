@@ -425,6 +425,7 @@ endmodule
 // Bands and blocks of one precinct, a beat a clock, set up once a packet
 // =============================================================================
 
+/* verilator lint_off DECLFILENAME */
 module hd_rate_blocks
   import hd_pkg::*;
   import hd_t2_pkg::*;
@@ -478,7 +479,7 @@ module hd_rate_blocks
   logic        [ GRID_W-1:0]    s1_cx1;
   logic        [ GRID_W-1:0]    s1_cy0;
   logic        [ GRID_W-1:0]    s1_cy1;
-  logic        [ GRID_W-1:0]    s1_bw;
+  logic        [BLOCK_W-1:0]    s1_bw;
   logic        [BLOCK_W-1:0]    s1_kbase;
   logic        [           1:0] s2_band;
   logic                         s2_valid;
@@ -544,7 +545,7 @@ module hd_rate_blocks
       s1_cy0   <= (span_y0 > (GRID_W + 16)'(band.y0)) ? GRID_W'(span_y0) : band.y0;
       s1_cx1   <= (span_x1 < (GRID_W + 16)'(band.x1)) ? GRID_W'(span_x1) : band.x1;
       s1_cy1   <= (span_y1 < (GRID_W + 16)'(band.y1)) ? GRID_W'(span_y1) : band.y1;
-      s1_bw    <= band.x1 - band.x0;
+      s1_bw    <= BLOCK_W'(band.x1 - band.x0);
       s1_kbase <= band.kbase;
 
       // stage 2: the products of the leaf base and of the first block
@@ -553,11 +554,11 @@ module hd_rate_blocks
       s2_empty  <= s1_cx1 <= s1_cx0 || s1_cy1 <= s1_cy0;
       s2_width  <= CELL_W'(s1_cx1 - s1_cx0);
       s2_height <= CELL_W'(s1_cy1 - s1_cy0);
-      s2_rows   <= BLOCK_W'(BLOCK_W'(s1_cy0 - s1_y0) * BLOCK_W'(s1_bw));
+      s2_rows   <= BLOCK_W'(BLOCK_W'(s1_cy0 - s1_y0) * s1_bw);
       s2_cols   <= BLOCK_W'(BLOCK_W'(s1_cx0 - s1_x0) * BLOCK_W'(s1_cy1 - s1_cy0));
       s2_left   <= BLOCK_W'(s1_cx0 - s1_x0);
       s2_kbase  <= s1_kbase;
-      s2_bw     <= BLOCK_W'(s1_bw);
+      s2_bw     <= s1_bw;
 
       // stage 3: the band's set-up
       if (setup) begin
@@ -680,3 +681,4 @@ module hd_rate_blocks
   end
 
 endmodule
+/* verilator lint_on DECLFILENAME */
