@@ -413,8 +413,13 @@ lo = 0 and hi = T_(l-1) (65536 for the first layer): mid = (lo + hi) >> 1,
 and hi = mid when the total at mid is within B'_l, else lo = mid. T_l = hi.
 
 Two fill steps follow, in this order. Each visits the blocks once, in the
-order in which they appear in the packets of layer l, and each trial keeps a
-change only when the exact total with it stays within B'_l.
+tile's canonical order, and each trial keeps a change only when the exact
+total with it stays within B'_l. The canonical order takes the packets of
+layer l by component, then resolution, then precinct in raster order of the
+precinct grid, and the blocks of a packet band by band (LL, or HL, LH, HH),
+each band's blocks in raster order. It does not depend on the progression
+order, and neither does the tile total, because a packet's size depends
+only on its own precinct's tag trees and its blocks' state.
 
 1. A block's next hull point after its layer-l point is tried.
 2. The passes after a block's layer-l point are tried whole, one at a time,

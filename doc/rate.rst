@@ -101,12 +101,25 @@ the block's last pass.
 1.3 Sweeps
 ----------
 
-A sweep is one walk of the packets of the layer in hand, in the job's
-progression order, which is also the order of the fill steps. The walker
-uses the one-layer mode of ``hd_t2_iter``. For every packet it sends a
-marking walk of the packet's blocks, the packet start, a code walk when any
-block contributes, and the packet end. The operations are those of the
-packet stage datasheet, section 2.
+A sweep is one walk of the packets of the layer in hand. Every sweep except
+the commit sweep takes them in the canonical order of the encoder
+specification, section 10, which is also the order of the fill steps: a nest
+of counters over component, resolution and the precinct grid of
+``hd_t2_geom`` gives one precinct a clock, so no position of the reference
+grid is stepped over. ``hd_rate_blocks`` sets up the three bands of a
+precinct once, one band a clock in a three-stage pipeline, then gives each
+band and its blocks one beat a clock, and walks them again from the same
+set-up for the code walk, for the kept and the trial run of a fill trial and
+for a resumed search. A packet therefore costs its blocks twice (marking and
+code) and about a dozen clocks. For every packet the walker sends a marking
+walk of the packet's blocks, the packet start, a code walk when any block
+contributes, and the packet end. The operations are those of the packet
+stage datasheet, section 2.
+
+The commit sweep still walks the job's progression order through the
+one-layer mode of ``hd_t2_iter``, so that the fill records reach
+``hd_t2_fill``, which holds one queue a layer, in the order of the packet
+stage's walk. The packet totals do not depend on the order.
 
 On a marking operation the source reads the block's record and slots and
 forms the trial contribution. A trial reads only the pass entries between

@@ -121,6 +121,7 @@ rtl/rate/hd_rate_cache.sv
 rtl/rate/hd_rate_load.sv
 rtl/rate/hd_rate_stream.sv
 rtl/rate/hd_rate_step.sv
+rtl/rate/hd_rate_blocks.sv
 rtl/rate/hd_rate_walk.sv
 rtl/rate/hd_rate_tally.sv
 rtl/rate/hd_rate_records.sv

@@ -1,0 +1,260 @@
+// =============================================================================
+// hd_rate_blocks.sv
+// Bands and blocks of one precinct, a beat a clock, set up once a packet
+// =============================================================================
+
+module hd_rate_blocks
+  import hd_pkg::*;
+  import hd_t2_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           flush,
+    // set up the bands of a precinct, then walk them
+    input  logic                           setup,
+    // walk the bands of the precinct set up last again
+    input  logic                           replay,
+    input  hd_coder_op_e                   block_op,
+    input  logic                           single_band,
+    input  logic              [GRID_W-1:0] px,
+    input  logic              [GRID_W-1:0] py,
+    output logic              [       1:0] sel_band,
+    input  hd_band_grid_t                  band,
+           hd_t2_walk_if.iter              walk,
+    output logic                           done
+);
+
+  typedef enum logic [1:0] {
+    B_IDLE,
+    B_SETUP,
+    B_WALK,
+    B_DONE
+  } state_e;
+
+  typedef struct packed {
+    logic               empty;
+    logic [CELL_W-1:0]  width;
+    logic [CELL_W-1:0]  height;
+    logic [BLOCK_W-1:0] leaf_base;
+    logic [BLOCK_W-1:0] first_k;
+    logic [BLOCK_W-1:0] stride;
+  } band_setup_t;
+
+  state_e                       state;
+  band_setup_t [           2:0] bands;
+
+  // ---------------------------------------------------------------------------
+  // Set-up pipeline: clip, products, bases, one band a clock
+  // ---------------------------------------------------------------------------
+
+  logic        [           2:0] feed;
+  logic        [           1:0] s1_band;
+  logic                         s1_valid;
+  logic        [ GRID_W-1:0]    s1_x0;
+  logic        [ GRID_W-1:0]    s1_y0;
+  logic        [ GRID_W-1:0]    s1_cx0;
+  logic        [ GRID_W-1:0]    s1_cx1;
+  logic        [ GRID_W-1:0]    s1_cy0;
+  logic        [ GRID_W-1:0]    s1_cy1;
+  logic        [BLOCK_W-1:0]    s1_bw;
+  logic        [BLOCK_W-1:0]    s1_kbase;
+  logic        [           1:0] s2_band;
+  logic                         s2_valid;
+  logic                         s2_empty;
+  logic        [ CELL_W-1:0]    s2_width;
+  logic        [ CELL_W-1:0]    s2_height;
+  logic        [BLOCK_W-1:0]    s2_rows;
+  logic        [BLOCK_W-1:0]    s2_cols;
+  logic        [BLOCK_W-1:0]    s2_left;
+  logic        [BLOCK_W-1:0]    s2_kbase;
+  logic        [BLOCK_W-1:0]    s2_bw;
+  logic        [GRID_W+15:0]    span_x0;
+  logic        [GRID_W+15:0]    span_x1;
+  logic        [GRID_W+15:0]    span_y0;
+  logic        [GRID_W+15:0]    span_y1;
+  logic        [           1:0] last_band;
+
+  assign last_band = single_band ? 2'd0 : 2'd2;
+  assign span_x0   = (GRID_W + 16)'(px) << band.xshift;
+  assign span_x1   = (GRID_W + 16)'(px + 1'b1) << band.xshift;
+  assign span_y0   = (GRID_W + 16)'(py) << band.yshift;
+  assign span_y1   = (GRID_W + 16)'(py + 1'b1) << band.yshift;
+  assign sel_band  = feed[1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      feed     <= 3'd4;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s1_band  <= '0;
+      s2_band  <= '0;
+      s1_x0    <= '0;
+      s1_y0    <= '0;
+      s1_cx0   <= '0;
+      s1_cx1   <= '0;
+      s1_cy0   <= '0;
+      s1_cy1   <= '0;
+      s1_bw    <= '0;
+      s1_kbase <= '0;
+      s2_empty <= 1'b0;
+      s2_width <= '0;
+      s2_height <= '0;
+      s2_rows  <= '0;
+      s2_cols  <= '0;
+      s2_left  <= '0;
+      s2_kbase <= '0;
+      s2_bw    <= '0;
+      bands    <= '0;
+    end else begin
+      // one band enters the pipeline a clock
+      if (setup) begin
+        feed <= 3'd0;
+      end else if (!feed[2]) begin
+        feed <= (feed[1:0] == last_band) ? 3'd4 : feed + 1'b1;
+      end
+
+      // stage 1: the precinct's cells clipped to the band
+      s1_valid <= !feed[2] && !setup;
+      s1_band  <= feed[1:0];
+      s1_x0    <= band.x0;
+      s1_y0    <= band.y0;
+      s1_cx0   <= (span_x0 > (GRID_W + 16)'(band.x0)) ? GRID_W'(span_x0) : band.x0;
+      s1_cy0   <= (span_y0 > (GRID_W + 16)'(band.y0)) ? GRID_W'(span_y0) : band.y0;
+      s1_cx1   <= (span_x1 < (GRID_W + 16)'(band.x1)) ? GRID_W'(span_x1) : band.x1;
+      s1_cy1   <= (span_y1 < (GRID_W + 16)'(band.y1)) ? GRID_W'(span_y1) : band.y1;
+      s1_bw    <= BLOCK_W'(band.x1 - band.x0);
+      s1_kbase <= band.kbase;
+
+      // stage 2: the products of the leaf base and of the first block
+      s2_valid  <= s1_valid;
+      s2_band   <= s1_band;
+      s2_empty  <= s1_cx1 <= s1_cx0 || s1_cy1 <= s1_cy0;
+      s2_width  <= CELL_W'(s1_cx1 - s1_cx0);
+      s2_height <= CELL_W'(s1_cy1 - s1_cy0);
+      s2_rows   <= BLOCK_W'(BLOCK_W'(s1_cy0 - s1_y0) * s1_bw);
+      s2_cols   <= BLOCK_W'(BLOCK_W'(s1_cx0 - s1_x0) * BLOCK_W'(s1_cy1 - s1_cy0));
+      s2_left   <= BLOCK_W'(s1_cx0 - s1_x0);
+      s2_kbase  <= s1_kbase;
+      s2_bw     <= s1_bw;
+
+      // stage 3: the band's set-up
+      if (setup) begin
+        for (int b = 0; b < 3; b++) bands[b].empty <= 1'b1;
+      end else if (s2_valid) begin
+        bands[s2_band].empty     <= s2_empty;
+        bands[s2_band].width     <= s2_width;
+        bands[s2_band].height    <= s2_height;
+        bands[s2_band].leaf_base <= s2_kbase + s2_rows + s2_cols;
+        bands[s2_band].first_k   <= s2_kbase + s2_rows + s2_left;
+        bands[s2_band].stride    <= s2_bw;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk: a band beat, then the band's blocks in raster order
+  // ---------------------------------------------------------------------------
+
+  logic [        1:0] cur;
+  logic               head;
+  logic [ CELL_W-1:0] cx;
+  logic [ CELL_W-1:0] cy;
+  logic [BLOCK_W-1:0] row_k;
+  logic [BLOCK_W-1:0] block_k;
+  logic               fire;
+  logic [        2:0] next_band;
+  logic [        2:0] first_band;
+  logic               setup_done;
+
+  // first band at or after b that holds blocks, or 4 for none
+  function automatic logic [2:0] band_from(input logic [2:0] b, input band_setup_t [2:0] set,
+                                           input logic [1:0] last);
+    logic [2:0] found;
+    found = 3'd4;
+    for (int i = 2; i >= 0; i--) begin
+      if (3'(i) >= b && 2'(i) <= last && !set[i].empty) found = 3'(i);
+    end
+    return found;
+  endfunction
+
+  assign fire       = walk.valid && walk.ready;
+  assign next_band  = band_from(3'(cur) + 3'd1, bands, last_band);
+  assign first_band = band_from(3'd0, bands, last_band);
+  assign setup_done = feed[2] && !s1_valid && !s2_valid;
+  assign done       = state == B_DONE;
+
+  assign walk.valid  = state == B_WALK;
+  assign walk.op     = head ? COP_BAND : block_op;
+  assign walk.width  = bands[cur].width;
+  assign walk.height = bands[cur].height;
+  assign walk.base   = bands[cur].leaf_base;
+  assign walk.block  = block_k;
+  assign walk.x      = cx;
+  assign walk.y      = cy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state   <= B_IDLE;
+      cur     <= '0;
+      head    <= 1'b0;
+      cx      <= '0;
+      cy      <= '0;
+      row_k   <= '0;
+      block_k <= '0;
+    end else begin
+      case (state)
+        B_IDLE, B_DONE: begin
+          if (setup) begin
+            state <= B_SETUP;
+          end else if (replay) begin
+            state <= B_SETUP;
+          end
+        end
+
+        B_SETUP: begin
+          if (setup_done) begin
+            if (first_band[2]) begin
+              state <= B_DONE;
+            end else begin
+              cur     <= first_band[1:0];
+              head    <= 1'b1;
+              cx      <= '0;
+              cy      <= '0;
+              row_k   <= bands[first_band[1:0]].first_k;
+              block_k <= bands[first_band[1:0]].first_k;
+              state   <= B_WALK;
+            end
+          end
+        end
+
+        B_WALK: begin
+          if (fire) begin
+            if (head) begin
+              head <= 1'b0;
+            end else if (cx + 1'b1 < bands[cur].width) begin
+              cx      <= cx + 1'b1;
+              block_k <= block_k + 1'b1;
+            end else if (cy + 1'b1 < bands[cur].height) begin
+              cx      <= '0;
+              cy      <= cy + 1'b1;
+              row_k   <= row_k + bands[cur].stride;
+              block_k <= row_k + bands[cur].stride;
+            end else if (next_band[2]) begin
+              state <= B_DONE;
+            end else begin
+              cur     <= next_band[1:0];
+              head    <= 1'b1;
+              cx      <= '0;
+              cy      <= '0;
+              row_k   <= bands[next_band[1:0]].first_k;
+              block_k <= bands[next_band[1:0]].first_k;
+            end
+          end
+        end
+
+        default: state <= B_IDLE;
+      endcase
+    end
+  end
+
+endmodule
