@@ -45,6 +45,7 @@ rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
 rtl/chk/hd_t2_bind.sv
 rtl/chk/hd_rate_chk.sv
+rtl/chk/hd_rate_perf_chk.sv
 rtl/chk/hd_rate_bind.sv
 +incdir+dv/model
 dv/model/hd_model_pkg.sv
