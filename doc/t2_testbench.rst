@@ -76,8 +76,9 @@ The tile parameters are drawn as listed below.
    * - Style flags
      - 0 to 63 per component, or the value of ``+style``
 
-Tiles with more than 600 blocks (60 with budgets) or more than 1,200
-tag-tree nodes are drawn again.
+``+levels`` and ``+layers`` fix the levels of every component and the layer
+count. Tiles with more than 600 blocks (60 with budgets) or more than 1,200
+tag-tree nodes are drawn again, except the directed tiles.
 
 3.2 Blocks
 ----------
@@ -119,6 +120,9 @@ they never fall from one layer to the next.
    * - 4 to 9
      - Loose: rising shares of the lossless size, some layers without a
        budget, the last layer with one half of the time
+
+The directed tiles 9 to 13 (section 3.5) get fixed budgets, some taken from
+the model's exact total at the points that the bisection must choose.
 
 3.4 Fill Records
 ----------------
@@ -172,6 +176,34 @@ The directed tiles of ``+directed`` are listed below.
      - A 96 x 48 tile of 18 blocks in 18 precincts with SOP and EPH, so an
        empty packet holds 9 bytes, and budgets of 10,000 and 10,100 bytes.
        The first layer's effective budget is 9,938 bytes.
+   * - 9
+     - A 32 x 24 tile of 48 blocks in one packet with SOP and EPH. Every
+       block has a first pass of 20 bytes, which layer 0 takes exactly.
+       Block 0 then has 1,000 bytes at a high slope and block 47 a pass of
+       9 bytes at a lower one, so the layer-1 packet is empty at the
+       bisection result and only fill step 1 can add block 47, with the
+       whole cost of a non-empty packet. Layer 1 has room for it and 40
+       bytes more.
+   * - 10
+     - A 32 x 32 tile at one level, with one precinct a resolution. The 16
+       LL blocks take 20 bytes in the bisection, HL block 16 has a pass of
+       1,000 bytes at a higher slope than HH block 54's single pass of 9
+       bytes, and layer 0 has 60 bytes of room, so fill step 1 first
+       includes block 54 in layer 0 of an empty packet.
+   * - 11
+     - Tile 10 with twelve layers. Layers 0 to 9 end exactly at their
+       budgets, so block 54 is first included by fill step 1 in layer 10,
+       after ten empty layers of its packet.
+   * - 12
+     - A 16 x 16 tile at one level with 8 x 8 blocks and a budget of 3,000
+       bytes. The LL block, first in canonical order, has 120 passes of 2 to
+       4 bytes at low slopes. The HL block has 1,500 bytes, then a pass of
+       3,000 bytes that the bisection cannot take, which fill step 2 must
+       cut to reach 97%.
+   * - 13
+     - A 1 x 6 tile of three components at one level, LRCP, EPH, and
+       budgets of 33, 38 and 72 bytes, so the first two layers are
+       impossible and the third has four bytes of room.
 
 4. Checks
 =========
@@ -198,15 +230,28 @@ line. The checks are listed below.
    * - Markers
      - No 0xFF is followed by a byte above 0x8F outside the SOP segment
        (whose ``Nsop`` can hold 0xFF) and EPH, and no tile-part ends on 0xFF
+   * - Tile-part plan
+     - The plan of ``hd_pkt_if`` comes once a tile, with the tile's token,
+       before its first packet byte. Every beat flagged ``part_start``
+       starts where the plan's sizes put a tile-part, no other beat does,
+       no beat crosses a tile-part start, and the plan's sizes add up to
+       the bytes of the stream. This holds the real header sizes of
+       ``hd_t2`` to the dry-run sizes of ``hd_rate`` without the model.
    * - Budgets
-     - The model's allocation holds every budget unless the budget is
+     - The model's allocation holds the budget of every layer that is not
        impossible
    * - 97% rule
      - With ``+fill_check=1``, every budgeted layer whose lossless size is
-       larger reaches 97% of its budget. Layers whose effective budget is
-       below 97% of the budget, and layers before the last in which every
-       block's next pass ends a segment, are counted apart and do not fail
-       the test (section 10.1 of the encoder specification).
+       larger reaches 97% of its budget, or lies in a case of the fill
+       table of the encoder specification, section 10.1. The case and the
+       model's reason are printed for each such layer and counted by case.
+       A layer in no case of the table fails the test.
+   * - Fill step 1 bound
+     - With ``+bound_check=1`` the model dry-runs every candidate of fill
+       step 1 and stops when the exact growth of the accepted moves with
+       the candidate exceeds the sum of their byte bounds. The fall-backs
+       of the exact check, which a correct bound never reaches, are
+       counted.
    * - Directed tiles
      - The header bytes, Lblock, packet shapes and layer sizes given in
        section 3.5
@@ -272,6 +317,12 @@ The plusargs are listed below.
    * - ``+model_only=1``
      - 0
      - Model and checks of section 4 that need no RTL, without the units
+   * - ``+levels=N``, ``+layers=N``
+     - random
+     - Fixed levels of every component and layer count
+   * - ``+bound_check=0``
+     - 1
+     - No dry run of each fill step 1 candidate
    * - ``+limit=N``
      - 4,000,000
      - Watchdog in clocks
@@ -304,8 +355,9 @@ The tests of ``tests.list`` are listed below. They run with
    * - ``t2_budget_s15``, ``t2_budget_stall_s16``,
        ``t2_budget_impossible_s17``, ``t2_budget_reset_s19``,
        ``t2_four_comps_budget_s22``
-     - Budgeted tiles with ``+fill=0``: thresholds, flags, every budget and
-       every byte against the model without fill steps
+     - Budgeted tiles with both fill steps, stalls, impossible first
+       budgets, a reset in the rate stage and four components: thresholds,
+       flags, every budget and every byte against the model
    * - ``t2_four_comps_*``
      - Four components
    * - ``t2_budget_fill_s18``, ``t2_budget_loose_s23`` to
@@ -344,13 +396,33 @@ The tests of ``tests.list`` are listed below. They run with
    * - ``t2_read_stall_s56``, ``t2_read_stall_sop_s57``
      - Random thresholds with 50% to 60% stalls and read latency up to 100
        clocks, the second with SOP, EPH and up to 60 passes
+   * - ``t2_fill_empty_packet_s58``, ``t2_fill_first_inclusion_s59``,
+       ``t2_fill_late_inclusion_s60``, ``t2_fill_small_passes_s62``,
+       ``t2_impossible_layers_s63``
+     - Directed tiles 9 to 13
+   * - ``t2_fill_late_inclusion_direct_s61``
+     - Directed tile 11 with ``hd_t2`` alone
+   * - ``t2_budget_parts_lrcp_s64`` to ``t2_budget_parts_cprl_s68``
+     - Budgeted tiles with tile-part split, one progression order each
+       (PCRL without split)
+   * - ``t2_budget_rpcl_levels_s69``
+     - RPCL with tile-part split, three components of five levels and one
+       tight budgeted layer
+
+The ``regress.list`` of the folder (``make regress``) holds longer seeds of
+the budgeted kinds, sixteen budgeted layers (``t2_budget_layers16_s70``,
+``t2_budget_layers16_s71`` and two more), tile-part split in every order,
+``hd_t2`` alone with the model's records and the directed tiles 9 to 13.
 
 7. Results
 ==========
 
-All 57 lines of ``tests.list`` were run together with
-``make test T=t2 JOBS=2`` on the working tree of this revision. Every line
-passed, and the results are summarized below.
+The reference model allocates by the canonical order, bounded fill step 1
+in rounds and exact fill step 2 of the encoder specification, section 10.
+The rate stage on this revision still follows the earlier fill rules, so
+the budgeted lines through both stages differ from the model in fill
+choices until the rate stage is rebuilt to the same rules. The lines were
+run as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -359,23 +431,24 @@ passed, and the results are summarized below.
    * - Tests
      - Result
      - Note
-   * - ``t2_chain_s1`` to ``t2_direct_long_s14``, ``t2_four_comps_*``,
-       ``t2_styles_s38``
+   * - Lines without budgets (``t2_chain_*`` to ``t2_direct_long_s14``,
+       ``t2_four_comps_s20``, ``t2_four_comps_direct_s21``,
+       ``t2_ff_boundary_s33`` to ``t2_styles_s38``, ``t2_one_pass_s52`` to
+       ``t2_read_stall_sop_s57``)
      - pass
-     - Resets and directed tiles 1 to 3 included
-   * - ``t2_budget_s15`` to ``t2_budget_pair_s32``
+     - Tile-part plan check included
+   * - ``t2_fill_*`` (``hd_t2`` alone with the model's records)
      - pass
-     - Thresholds, flags, dry-run sizes and every byte equal the model's
-   * - ``t2_ff_boundary_s33`` to ``t2_empty_packets_s37``
+     - 
+   * - Budgeted lines through both stages
+     - fail
+     - First difference in a threshold, a dry-run tile-part size or a
+       packet byte, from the fill choices; every one passes with
+       ``+model_only=1``, with no fill step 1 bound below the exact growth
+       and no round undone by the exact check
+   * - ``t2_impossible_layers_s63``
      - pass
-     - Directed tiles 4 to 7
-   * - ``t2_fill_s39`` to ``t2_fill_pair_s51``
-     - pass
-     - 1,362 fill records, 87 contributions ending inside a pass, 36 of
-       them in a pass that ends a segment
-   * - ``t2_one_pass_s52`` to ``t2_read_stall_sop_s57``
-     - pass
-     - Read-ahead cases of the packet stage
+     - 
 
 Each tile line of a log ends with the packet stage's clocks, from the job
 handshake to the last packet byte, and the last lines give their sum over
@@ -385,6 +458,6 @@ largest tests.
 8. Not Checked
 ==============
 
-The testbench does not compare each real packet header with its dry-run
-size, because that needs signals inside the units; the bound checkers
-compare the tile-part sizes. The rate stage's run time is not measured.
+The ports show the dry run's sizes only per tile-part, so a real packet
+header is held to its dry-run size only through the tile-part plan and the
+model. The rate stage's run time is not measured.

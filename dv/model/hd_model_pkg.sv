@@ -62,6 +62,10 @@ package hd_model_pkg;
     FILL_LATER_BUDGET,
     FILL_HEADER_BITS,
     FILL_TERMINATED,
+    FILL_SIXTEEN,
+    FILL_CUT_REST,
+    FILL_CUT_HEADER,
+    FILL_CUT_COUNT,
     FILL_LAST_PASS,
     FILL_STEP_FITS
   } fill_case_e;

@@ -54,7 +54,6 @@ class hd_model_packet;
   int           comp;
   int           precinct;
   int           nsop;
-  int           header_unstuffed;
   byte unsigned header           [$];
   byte unsigned body             [$];
   int           body_block       [$];
@@ -106,7 +105,6 @@ class hd_model_tile;
   longint unsigned   empty_total       [LAYERS_MAX];
   fill_case_e        fill_case         [LAYERS_MAX];
   string             fill_note         [LAYERS_MAX];
-  longint unsigned   total_unstuffed;
   int                thresholds        [LAYERS_MAX];
   hd_model_packet    packets           [         $];
   hd_model_packet    packet_pool       [         $];
@@ -120,12 +118,45 @@ class hd_model_tile;
   // Cleared to compare a rate stage that has no fill steps yet
   bit                fill_steps;
 
+  // Set to check every fill step 1 bound against an exact dry run
+  bit                check_bounds;
+
+  // ---------------------------------------------------------------------------
+  // Rate allocation state and counts
+  // ---------------------------------------------------------------------------
+
+  localparam int     RECORDS_MAX = 4096;
+
+  bit                layer_impossible  [LAYERS_MAX];
+  int                fill1_moves       [LAYERS_MAX];
+  int                fill1_rounds      [LAYERS_MAX];
+  bit                fill1_fallback    [LAYERS_MAX];
+  int                fill2_cut         [LAYERS_MAX];
+  int                fill2_count       [LAYERS_MAX];
+  bit                fill2_cut_tried   [LAYERS_MAX];
+  bit                fill2_rest        [LAYERS_MAX];
+  int                fill2_trials      [LAYERS_MAX];
+  int                fill2_whole       [LAYERS_MAX];
+  int                records_made      [LAYERS_MAX];
+  int                fill1_fallbacks;
+  int                bound_increments;
+  int                canonical         [         $];
+  hd_model_precinct  block_precinct    [];
+  int                block_band        [];
+  int                block_packet      [];
+  int                packet_count;
+  int                sent_passes       [];
+  int                sent_bytes        [];
+  int                sent_lblock       [];
+  bit                moved             [];
+
   function new(hd_model_job job_in, hd_model_mem mem_in, hd_model_coder coder_in);
     job = job_in;
     mem = mem_in;
     coder = coder_in;
     keep_symbols = 0;
     fill_steps = 1;
+    check_bounds = 0;
     header_bits = new();
   endfunction
 
@@ -608,6 +639,8 @@ class hd_model_tile;
     int last_budget;
     last_budget = -1;
     budget_impossible = 0;
+    fill1_fallbacks = 0;
+    bound_increments = 0;
     for (int l = 0; l < job.layers; l++) if (job.budget[l] != 0) last_budget = l;
     foreach (blocks[k])
     for (int l = 0; l < LAYERS_MAX; l++) begin
@@ -619,8 +652,19 @@ class hd_model_tile;
       lossless_bytes[l]   = 0;
       effective_budget[l] = 0;
       empty_total[l]      = 0;
+      layer_impossible[l] = 0;
       fill_case[l]        = FILL_REACHED;
       fill_note[l]        = "";
+      fill1_moves[l]      = 0;
+      fill1_rounds[l]     = 0;
+      fill1_fallback[l]   = 0;
+      fill2_cut[l]        = -1;
+      fill2_count[l]      = 0;
+      fill2_cut_tried[l]  = 0;
+      fill2_rest[l]       = 0;
+      fill2_trials[l]     = 0;
+      fill2_whole[l]      = 0;
+      records_made[l]     = 0;
     end
     if (last_budget >= 0) allocate_budgets(last_budget);
   endfunction
@@ -635,13 +679,13 @@ class hd_model_tile;
     int              hi;
     int              mid;
     int              previous;
-    int              candidate;
-    int              saved;
-    int              order       [$];
-    hd_model_block   blk;
+    int              records;
 
     foreach (blocks[k]) for (int l = 0; l < LAYERS_MAX; l++) blocks[k].layer_end[l] = 0;
+    canonical_blocks(canonical);
+    moved = new[blocks.size()];
     previous = 65536;
+    records = 0;
     for (int l = 0; l < job.layers; l++) begin
       if (l > last_budget) begin
         foreach (blocks[k]) blocks[k].layer_end[l] = blocks[k].passes;
@@ -664,12 +708,14 @@ class hd_model_tile;
       end
       effective_budget[l] = effective;
 
-      // no new contribution at all
+      // base: no new contribution; an impossible layer keeps the state
+      // that a layer without contribution leaves
       set_threshold_points(l, 65536);
       empty_total[l] = tile_total(l);
       if (empty_total[l] > effective) begin
-        budget_impossible = 1;
-        thresholds[l] = previous;
+        budget_impossible   = 1;
+        layer_impossible[l] = 1;
+        thresholds[l]       = previous;
         continue;
       end
 
@@ -687,28 +733,334 @@ class hd_model_tile;
       set_threshold_points(l, hi);
       if (!fill_steps) continue;
 
-      // fill step 1: next hull point of each block in canonical order
-      canonical_blocks(order);
-      foreach (order[i]) begin
-        blk = blocks[order[i]];
-        candidate = next_hull(blk, blk.layer_end[l]);
-        if (candidate < 0) continue;
-        saved = blk.layer_end[l];
-        blk.layer_end[l] = candidate;
-        if (tile_total(l) > effective) blk.layer_end[l] = saved;
-      end
-
-      // fill step 2: whole passes, then a cut inside the first that does not fit
-      foreach (order[i]) fill_bytes(blocks[order[i]], l, effective, l == job.layers - 1);
+      layer_start(l);
+      total = tile_total(l);
+      foreach (blocks[k]) moved[k] = 0;
+      fill_step1(l, effective, records, total);
+      if (records <= RECORDS_MAX - 16 && total < effective) fill_step2(l, effective, total);
+      foreach (blocks[k]) records_made[l] += moved[k];
+      records += records_made[l];
       classify_fill(l, effective, l == job.layers - 1);
     end
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Fill steps
+  // ---------------------------------------------------------------------------
+
+  // Sent passes, bytes and Lblock of every block before layer l
+  function void layer_start(int l);
+    packetize(l);
+    sent_passes = new[blocks.size()];
+    sent_bytes  = new[blocks.size()];
+    sent_lblock = new[blocks.size()];
+    foreach (blocks[k]) begin
+      sent_passes[k] = blocks[k].passes_sent;
+      sent_bytes[k]  = blocks[k].bytes_sent;
+      sent_lblock[k] = blocks[k].lblock;
+    end
+  endfunction
+
+  // Own header bits of block k at point (p, e): pass count, Lblock increase
+  // and one length per codeword segment, against its state before the layer
+  function int own_bits(int k, int p, int e);
+    hd_model_block blk;
+    int            start;
+    int            count;
+    int            raise;
+    int            need;
+    int            sizes  [$];
+    int            lengths[$];
+    int            bits;
+    blk = blocks[k];
+    if (p == sent_passes[k]) return 0;
+    start = sent_bytes[k];
+    count = 0;
+    for (int q = sent_passes[k]; q < p; q++) begin
+      count++;
+      if (q == p - 1) begin
+        sizes.push_back(count);
+        lengths.push_back(e - start);
+      end else if (blk.term[q]) begin
+        sizes.push_back(count);
+        lengths.push_back(blk.length_at(q + 1) - start);
+        start = blk.length_at(q + 1);
+        count = 0;
+      end
+    end
+    raise = 0;
+    foreach (lengths[i]) begin
+      need = floor_log2(lengths[i]) + 1 - floor_log2(sizes[i]) - sent_lblock[k];
+      if (need > raise) raise = need;
+    end
+    bits = pass_count_bits(p - sent_passes[k]) + raise + 1;
+    foreach (sizes[i]) bits += sent_lblock[k] + raise + floor_log2(sizes[i]);
+    return bits;
+  endfunction
+
+  static function int pass_count_bits(int count);
+    if (count == 1) return 1;
+    if (count == 2) return 2;
+    if (count <= 5) return 4;
+    if (count <= 36) return 9;
+    return 16;
+  endfunction
+
+  // Rounds of one marking sweep and one exact check each, while a round
+  // moves a block and keeps its choices, up to eight rounds and until the
+  // gap is at most 1/32 of the effective budget
+  function void fill_step1(int l, longint unsigned effective, int records,
+                           ref longint unsigned total);
+    int moves;
+    moves = 0;
+    for (int round = 0; round < 8; round++) begin
+      if (!fill_round(l, effective, records, moves, total)) break;
+      if (effective - total <= effective / 32) break;
+    end
+  endfunction
+
+  // One marking sweep in canonical order from the points in force. A
+  // candidate takes its next hull point when the last exact total and the
+  // byte bounds of the moves accepted so far in the round, its own
+  // included, fit; then one exact check, and the round is undone if it
+  // fails. Returns whether the round kept a move.
+  function bit fill_round(int l, longint unsigned effective, int records, ref int moves,
+                          ref longint unsigned total);
+    hd_model_precinct prc;
+    hd_model_block    blk;
+    int               packet;
+    longint unsigned  bounds;
+    longint unsigned  exact;
+    longint unsigned  previous_exact;
+    int               header_max;
+    int               sop_eph;
+    int               point;
+    int               end_byte;
+    int               next;
+    int               bits;
+    int               bound;
+    int               levels;
+    int               accepted;
+    int               saved_end  [$];
+    int               saved_bytes[$];
+    bit               open       [];
+    bit               entered    [];
+
+    // largest header of the layer at the last exact total
+    sop_eph = (job.sop ? 6 : 0) + (job.eph ? 2 : 0);
+    header_max = 0;
+    foreach (packets[i])
+    if (packets[i].layer == l && packets[i].header.size() - sop_eph > header_max)
+      header_max = packets[i].header.size() - sop_eph;
+
+    foreach (blocks[k]) begin
+      saved_end.push_back(blocks[k].layer_end[l]);
+      saved_bytes.push_back(blocks[k].layer_bytes[l]);
+    end
+    open = new[packet_count];
+    entered = new[packet_count];
+    bounds = 0;
+    previous_exact = total;
+    accepted = 0;
+    foreach (canonical[i]) begin
+      blk = blocks[canonical[i]];
+      prc = block_precinct[blk.index];
+      packet = block_packet[blk.index];
+      point = blk.layer_end[l];
+      end_byte = blk.contribution_end(l);
+      if (point > sent_passes[blk.index]) open[packet] = 1;
+      next = next_hull(blk, point);
+      if (next < 0) continue;
+
+      // byte bound of the move
+      levels = prc.inclusion[block_band[blk.index]].width.size();
+      bits = own_bits(blk.index, next, blk.length_at(next)) - own_bits(blk.index, point, end_byte);
+      if (sent_passes[blk.index] == 0 && point == 0)
+        bits += 4 * (levels - 1) + blk.zero_planes + levels;
+      if (!open[packet]) bits += 1 + packet_blocks(prc) * (l + 1);
+      bound = blk.length_at(next) - end_byte + ((9 * bits + 63) >>> 6);
+      if (!entered[packet]) bound += (header_max + 7) / 8 + 1;
+
+      // the spec's bound against the exact total of the same moves
+      if (check_bounds) begin
+        blk.layer_end[l]   = next;
+        blk.layer_bytes[l] = -1;
+        exact = tile_total(l);
+        if (longint'(exact) - longint'(total) > longint'(bounds) + bound)
+          $fatal(1, $sformatf(
+                 "fill step 1, layer %0d, block %0d: bound %0d with %0d accepted before it, exact growth %0d",
+                 l, blk.index, bound, bounds, longint'(exact) - longint'(total)));
+        if (longint'(exact) - longint'(previous_exact) > bound) bound_increments++;
+        blk.layer_end[l]   = point;
+        blk.layer_bytes[l] = saved_bytes[blk.index];
+      end
+
+      if (total + bounds + bound > effective || records + moves + 1 > RECORDS_MAX - 16) continue;
+      bounds += bound;
+      accepted++;
+      moves++;
+      open[packet] = 1;
+      entered[packet] = 1;
+      blk.layer_end[l] = next;
+      blk.layer_bytes[l] = -1;
+      if (check_bounds) previous_exact = exact;
+    end
+    if (accepted == 0) return 0;
+
+    // exact check, with the round's start as the fall-back
+    exact = tile_total(l);
+    if (exact <= effective) begin
+      total = exact;
+      fill1_moves[l] += accepted;
+      fill1_rounds[l]++;
+      foreach (blocks[k]) if (blocks[k].layer_end[l] != saved_end[k]) moved[k] = 1;
+      return 1;
+    end
+    fill1_fallback[l] = 1;
+    fill1_fallbacks++;
+    moves -= accepted;
+    foreach (blocks[k]) begin
+      blocks[k].layer_end[l]   = saved_end[k];
+      blocks[k].layer_bytes[l] = saved_bytes[k];
+    end
+    void'(tile_total(l));
+    return 0;
+  endfunction
+
+  // The first block whose next pass can be cut and covers the gap is cut in
+  // one or two trials. Otherwise, or when the cut keeps nothing, whole
+  // passes are tried in canonical order, a block again after each kept
+  // pass, and a cuttable pass longer than the gap left is cut as the cut
+  // block is, up to sixteen trials in this walk.
+  function void fill_step2(int l, longint unsigned effective, ref longint unsigned total);
+    hd_model_block   blk;
+    longint unsigned gap;
+    longint unsigned exact;
+    int              cut;
+    int              point;
+    int              saved_bytes;
+    int              next_length;
+    int              walk_trials;
+    int              cut_trials;
+    bit              last_layer;
+
+    gap = effective - total;
+    last_layer = l == job.layers - 1;
+    cut = -1;
+    foreach (canonical[i]) begin
+      blk = blocks[canonical[i]];
+      point = blk.layer_end[l];
+      if (point >= blk.passes) continue;
+      next_length = blk.length_at(point + 1) - blk.contribution_end(l);
+      if ((!blk.term[point] || last_layer) && next_length >= gap) begin
+        cut = blk.index;
+        break;
+      end
+    end
+    fill2_cut[l] = cut;
+    cut_trials = 0;
+    if (cut >= 0 && cut_block(l, effective, blocks[cut], total, cut_trials, 2)) return;
+
+    walk_trials = 0;
+    foreach (canonical[i]) begin
+      blk = blocks[canonical[i]];
+      if (blk.index == cut) continue;
+      forever begin
+        point = blk.layer_end[l];
+        fill2_whole[l] = walk_trials;
+        if (point >= blk.passes || walk_trials == 16) break;
+        if (blk.length_at(point + 1) - blk.contribution_end(l) > effective - total) begin
+          if ((!blk.term[point] || last_layer) &&
+              cut_block(l, effective, blk, total, walk_trials, 16)) begin
+            fill2_whole[l] = walk_trials;
+            return;
+          end
+          break;
+        end
+        saved_bytes = blk.layer_bytes[l];
+        blk.layer_end[l]   = point + 1;
+        blk.layer_bytes[l] = -1;
+        fill2_trials[l]++;
+        walk_trials++;
+        exact = tile_total(l);
+        if (exact > effective) begin
+          blk.layer_end[l]   = point;
+          blk.layer_bytes[l] = saved_bytes;
+          break;
+        end
+        total = exact;
+        moved[blk.index] = 1;
+      end
+      fill2_whole[l] = walk_trials;
+      if (walk_trials == 16) break;
+    end
+  endfunction
+
+  // Trial 1 with the whole next pass, then trial 2 with the pass less the
+  // bytes by which trial 1 overshot, one byte less where that count would
+  // end on 0xFF. A count that ends inside the rest of a pass cut by an
+  // earlier layer gets no trial.
+  function bit cut_block(int l, longint unsigned effective, hd_model_block blk,
+                         ref longint unsigned total, ref int trials, input int limit);
+    longint unsigned exact;
+    int              point;
+    int              saved_bytes;
+    int              end_byte;
+    int              next_length;
+    int              count;
+
+    point = blk.layer_end[l];
+    saved_bytes = blk.layer_bytes[l];
+    end_byte = blk.contribution_end(l);
+    next_length = blk.length_at(point + 1) - end_byte;
+    if (trials >= limit) return 0;
+    blk.layer_end[l]   = point + 1;
+    blk.layer_bytes[l] = -1;
+    fill2_trials[l]++;
+    trials++;
+    exact = tile_total(l);
+    if (exact <= effective) begin
+      total = exact;
+      moved[blk.index] = 1;
+      return 1;
+    end
+
+    count = int'(longint'(next_length) - longint'(exact - effective));
+    if (count > 0 && blk.data[end_byte+count-1] == 8'hFF) count--;
+    if (blk.index == fill2_cut[l]) fill2_count[l] = count;
+    if (count > 0 && end_byte + count <= blk.length_at(point)) fill2_rest[l] = 1;
+    if (end_byte + count > blk.length_at(point) && trials < limit) begin
+      blk.layer_bytes[l] = end_byte + count;
+      fill2_trials[l]++;
+      trials++;
+      exact = tile_total(l);
+      fill2_cut_tried[l] = 1;
+      if (exact <= effective) begin
+        total = exact;
+        moved[blk.index] = 1;
+        return 1;
+      end
+    end
+    blk.layer_end[l]   = point;
+    blk.layer_bytes[l] = saved_bytes;
+    return 0;
+  endfunction
+
+  static function int packet_blocks(hd_model_precinct prc);
+    int count;
+    count = 0;
+    for (int b = 0; b < prc.bands; b++) count += prc.blocks[b].size();
+    return count;
+  endfunction
+
   // A layer below 97% of its budget, with a larger lossless size, is put in
-  // a case of the fill table. Unless a later budget leaves too little room,
-  // every block with a pass left gets its smallest step on its own (one
-  // byte of its next pass where that pass may be cut, otherwise the whole
-  // pass), and none may fit. The state of the layer is restored afterwards.
+  // a case of the fill table. Unless a later budget leaves too little room
+  // or step 2 made its cut trial, every block with a pass left gets its
+  // smallest step on its own (one byte more where its next pass may be cut,
+  // otherwise the whole pass). When none fits, the header bits or the
+  // segment ends are the cause; when one fits, only a step 2 without a cut
+  // block is a case of the table. The state of the layer is restored
+  // afterwards.
   function void classify_fill(int l, longint unsigned effective, bit last_layer);
     longint unsigned budget;
     longint unsigned total;
@@ -730,42 +1082,58 @@ class hd_model_tile;
       fill_note[l] = $sformatf("effective budget %0d of %0d", effective, budget);
       return;
     end
+    if (fill2_cut_tried[l]) begin
+      fill_case[l] = FILL_CUT_COUNT;
+      fill_note[l] = $sformatf("block %0d cut at %0d bytes with %0d bytes left", fill2_cut[l],
+                               fill2_count[l], effective - total);
+      return;
+    end
+    if (fill2_rest[l]) begin
+      fill_case[l] = FILL_CUT_REST;
+      fill_note[l] = "a cut count ends inside the rest of a pass cut by an earlier layer";
+      return;
+    end
+    if (fill2_cut[l] >= 0 && fill2_count[l] <= 0) begin
+      fill_case[l] = FILL_CUT_HEADER;
+      fill_note[l] = $sformatf("block %0d's header growth takes the gap, count %0d",
+                               fill2_cut[l], fill2_count[l]);
+      return;
+    end
 
     fill_case[l] = FILL_HEADER_BITS;
     fill_note[l] = $sformatf("no block's smallest step fits the %0d bytes left", effective - total);
-    canonical_blocks(order);
-    foreach (order[i]) begin
-      blk = blocks[order[i]];
+    foreach (canonical[i]) begin
+      blk = blocks[canonical[i]];
       pass = blk.layer_end[l];
       if (pass >= blk.passes || blk.layer_bytes[l] >= 0) continue;
 
       // smallest step of this block alone
       saved_end   = blk.layer_end[l];
       saved_bytes = blk.layer_bytes[l];
-      start       = blk.length_at(pass);
+      start       = blk.contribution_end(l);
       whole       = blk.term[pass] && !last_layer;
       count       = 0;
       if (!whole)
         for (int c = 1; c < blk.length[pass] - start && count == 0; c++)
         if (blk.data[start+c-1] != 8'hFF) count = c;
-      if (count > 0) extend(blk, l, start, pass, count);
-      else begin
-        blk.layer_end[l]   = pass + 1;
-        blk.layer_bytes[l] = -1;
-      end
+      blk.layer_end[l]   = pass + 1;
+      blk.layer_bytes[l] = (count > 0) ? start + count : -1;
       with_step = tile_total(l);
       blk.layer_end[l]   = saved_end;
       blk.layer_bytes[l] = saved_bytes;
 
       if (with_step <= effective) begin
-        fill_case[l] = FILL_STEP_FITS;
+        fill_case[l] = (fill2_cut[l] < 0 && fill2_whole[l] == 16) ? FILL_SIXTEEN : FILL_STEP_FITS;
         fill_note[l] = $sformatf(
-            "block %0d takes %s of pass %0d with the total at %0d, within %0d",
+            "block %0d takes %s of pass %0d with the total at %0d, within %0d; %s, %0d step 2 trials",
             blk.index,
             count > 0 ? $sformatf("%0d bytes", count) : "the whole",
             pass,
             with_step,
-            effective
+            effective,
+            (fill2_cut[l] < 0) ? "no cut block" : $sformatf(
+                "cut block %0d with count %0d", fill2_cut[l], fill2_count[l]),
+            fill2_trials[l]
         );
         break;
       end
@@ -796,58 +1164,6 @@ class hd_model_tile;
     return 1;
   endfunction
 
-  // Following passes of the block are taken whole while the exact total fits.
-  // The first that does not fit is cut at the largest byte count within the
-  // budget that does not end on 0xFF. A pass that ends a codeword segment is
-  // cut only in the last layer, because its rest could never be sent.
-  // Header stuffing makes the exact total uneven in the count, so the
-  // bisection runs on the unstuffed total, which grows with every byte and
-  // never exceeds the exact one, and the count then steps down until the
-  // exact total fits.
-  function void fill_bytes(hd_model_block blk, int l, longint unsigned effective, bit last_layer);
-    int pass;
-    int start;
-    int lo;
-    int hi;
-    int mid;
-    pass = blk.layer_end[l];
-    while (pass < blk.passes) begin
-      blk.layer_end[l] = pass + 1;
-      if (tile_total(l) > effective) break;
-      pass++;
-    end
-    blk.layer_end[l] = pass;
-    if (pass >= blk.passes || (blk.term[pass] && !last_layer)) return;
-    start = blk.length_at(pass);
-    lo = 0;
-    hi = blk.length[pass] - start;
-    while (lo < hi) begin
-      mid = (lo + hi + 1) / 2;
-      extend(blk, l, start, pass, mid);
-      void'(tile_total(l));
-      if (total_unstuffed <= effective) lo = mid;
-      else hi = mid - 1;
-    end
-    for (; lo > 0; lo--) begin
-      if (blk.data[start+lo-1] == 8'hFF) continue;
-      extend(blk, l, start, pass, lo);
-      if (tile_total(l) <= effective) return;
-    end
-    extend(blk, l, start, pass, 0);
-  endfunction
-
-  // Contribution through the first count bytes after start, inside the pass
-  // after saved_end, or no extension for a count of zero
-  function void extend(hd_model_block blk, int l, int start, int saved_end, int count);
-    if (count == 0) begin
-      blk.layer_end[l]   = saved_end;
-      blk.layer_bytes[l] = -1;
-    end else begin
-      blk.layer_end[l]   = saved_end + 1;
-      blk.layer_bytes[l] = start + count;
-    end
-  endfunction
-
   function longint unsigned empty_packet_bytes();
     longint unsigned count;
     longint unsigned each;
@@ -859,16 +1175,27 @@ class hd_model_tile;
   endfunction
 
   // Blocks by component, resolution, precinct, then band by band in raster
-  // order, which the fill steps follow whatever the progression
+  // order, which the fill steps follow whatever the progression, with the
+  // precinct, band and packet number of each block
   function void canonical_blocks(ref int order[$]);
     hd_model_precinct prc;
     order.delete();
+    block_precinct = new[blocks.size()];
+    block_band = new[blocks.size()];
+    block_packet = new[blocks.size()];
+    packet_count = 0;
     for (int c = 0; c < job.ncomp; c++)
     for (int r = 0; r <= job.comp[c].levels; r++)
     foreach (precincts[c][r][p]) begin
       prc = precincts[c][r][p];
       for (int b = 0; b < prc.bands; b++)
-      foreach (prc.blocks[b][i]) order.push_back(prc.blocks[b][i]);
+      foreach (prc.blocks[b][i]) begin
+        order.push_back(prc.blocks[b][i]);
+        block_precinct[prc.blocks[b][i]] = prc;
+        block_band[prc.blocks[b][i]] = b;
+        block_packet[prc.blocks[b][i]] = packet_count;
+      end
+      packet_count++;
     end
   endfunction
 
@@ -888,17 +1215,12 @@ class hd_model_tile;
     return -1;
   endfunction
 
-  // Exact byte count of every tile-part through layer l, and the same count
-  // with packet headers taken without bit stuffing
+  // Exact byte count of every tile-part through layer l
   function longint unsigned tile_total(int l);
     longint unsigned total;
     packetize(l + 1);
     total = first_part_header + (tile_parts - 1) * 14;
-    total_unstuffed = total;
-    foreach (packets[i]) begin
-      total += packets[i].header.size() + packets[i].body.size();
-      total_unstuffed += packets[i].header_unstuffed + packets[i].body.size();
-    end
+    foreach (packets[i]) total += packets[i].header.size() + packets[i].body.size();
     return total;
   endfunction
 
@@ -1058,7 +1380,7 @@ class hd_model_tile;
       pkt.header.push_back(8'hFF);
       pkt.header.push_back(8'h92);
     end
-    pkt.header_unstuffed = pkt.header.size() - bits.bytes.size() + (bits.bit_count + 7) / 8;
+
 
     // body in header order
     for (int b = 0; b < prc.bands; b++)

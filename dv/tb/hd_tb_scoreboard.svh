@@ -340,7 +340,9 @@ class hd_tb_scoreboard;
 
       case (expected.fill_case[l])
         hd_model_pkg::FILL_LATER_BUDGET, hd_model_pkg::FILL_HEADER_BITS,
-            hd_model_pkg::FILL_TERMINATED: begin
+            hd_model_pkg::FILL_TERMINATED, hd_model_pkg::FILL_SIXTEEN,
+            hd_model_pkg::FILL_CUT_REST, hd_model_pkg::FILL_CUT_HEADER,
+            hd_model_pkg::FILL_CUT_COUNT: begin
           excused_layers++;
           hd_tb_report::info($sformatf(
                              "EXCUSED %s: layer %0d reaches %0d of %0d bytes (%0.1f%%), lossless %0d, %s (%s)",
@@ -386,6 +388,10 @@ class hd_tb_scoreboard;
       hd_model_pkg::FILL_LATER_BUDGET: return "a later budget leaves too little room";
       hd_model_pkg::FILL_HEADER_BITS:  return "one more contribution costs more than the room left";
       hd_model_pkg::FILL_TERMINATED:   return "only whole terminated passes can be taken";
+      hd_model_pkg::FILL_SIXTEEN:      return "no cut pass covers the gap and sixteen whole-pass trials do not close it";
+      hd_model_pkg::FILL_CUT_REST:     return "the cut count ends inside the rest of an earlier cut pass";
+      hd_model_pkg::FILL_CUT_HEADER:   return "the cut block's own header growth takes the gap";
+      hd_model_pkg::FILL_CUT_COUNT:    return "the cut count of step 2 leaves room or does not fit";
       hd_model_pkg::FILL_LAST_PASS:    return "a block's last pass cannot be cut before the last layer";
       hd_model_pkg::FILL_STEP_FITS:    return "a block's smallest step still fits";
       default:                         return "the model counts the layer as filled";

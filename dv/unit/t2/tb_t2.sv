@@ -67,6 +67,8 @@ module tb_t2;
   int              force_tp = -1;
   int              force_style = -1;
   int              force_every = -1;
+  int              force_levels = -1;
+  int              force_layers = -1;
   int              style_mask = 63;
   int              blocks_max = 600;
   int              model_only = 0;
@@ -179,14 +181,25 @@ module tb_t2;
 
   byte unsigned got       [$];
   int           got_starts[$];
+  int           plan_parts;
+  int           plan_bytes[16];
+  int           tile_now;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pkt.ready      <= 1'b0;
       pkt.plan_ready <= 1'b0;
     end else begin
+      if (pkt.plan_valid && pkt.plan_ready) begin
+        if (plan_parts != 0) fail("second tile-part plan for one tile");
+        if (pkt.plan_tok != hd_token_t'(tile_now))
+          fail($sformatf("plan token %0d, tile %0d", pkt.plan_tok, tile_now));
+        plan_parts = int'(pkt.plan_parts);
+        for (int p = 0; p < 16; p++) plan_bytes[p] = int'(pkt.plan_bytes[p]);
+      end
       if (pkt.valid && pkt.ready) begin
         if (pkt.count == 0 || pkt.count > 16) fail("packet beat count out of range");
+        check_part_beat(got.size(), int'(pkt.count), pkt.part_start);
         if (pkt.part_start) got_starts.push_back(got.size());
         for (int i = 0; i < int'(pkt.count); i++) begin
           got.push_back(pkt.data[8*i+:8]);
@@ -197,6 +210,29 @@ module tb_t2;
       pkt.plan_ready <= stall_draw() >= stall_pct;
     end
   end
+
+  // The plan's sizes come from the rate stage's dry run, so a tile-part
+  // start in the stream must fall exactly where they put one.
+  function automatic void check_part_beat(int offset, int count, bit start);
+    int at;
+    bit boundary;
+    if (plan_parts == 0) fail($sformatf("packet bytes at %0d before the tile-part plan", offset));
+    at = 0;
+    boundary = 0;
+    for (int p = 0; p < plan_parts; p++) begin
+      if (offset == at) boundary = 1;
+      if (offset < at && offset + count > at)
+        fail($sformatf("beat of bytes %0d to %0d crosses the start of planned tile-part %0d at %0d",
+                       offset, offset + count - 1, p, at));
+      at += plan_bytes[p];
+    end
+    if (offset + count > at)
+      fail($sformatf("beat of bytes %0d to %0d beyond the planned %0d bytes", offset,
+                     offset + count - 1, at));
+    if (start != boundary)
+      fail($sformatf("byte %0d: tile-part start %0d, the plan %s", offset, start,
+                     boundary ? "starts a tile-part there" : "puts none there"));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Tile under test and its model
@@ -247,12 +283,20 @@ module tb_t2;
   // statistics over the run
   int              fill_layers;
   int              fill_short;
-  int              fill_squeezed;
-  int              fill_whole;
+  int              fill_excused    [fill_case_e];
   int              impossible_tiles;
+  int              impossible_layers;
+  int              step1_moves;
+  int              step1_rounds;
+  int              step1_fallbacks;
+  int              step2_cuts;
+  int              step2_trials;
+  int              bound_increments;
+  int              bound_check = 1;
   int              late_blocks;
   int              cut_passes;
   int              cut_segment_ends;
+  int              cuts_in_rest;
   int              stuffed_endings;
   int              budget_tiles;
 
@@ -288,6 +332,7 @@ module tb_t2;
     tile.build_precincts();
     tile.first_part_header = 14;
     tile.fill_steps = fill != 0;
+    tile.check_bounds = bound_check != 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -337,6 +382,35 @@ module tb_t2;
         threshold[l]  = 60_000 - 10_000 * l;
       end
     end
+    if (force_layers > 0 && !directed) layers = force_layers;
+    if (force_levels >= 0 && !directed) for (int c = 0; c < 4; c++) levels[c] = force_levels;
+    if (directed >= 9) directed_geometry();
+  endfunction
+
+  // Fill-step tiles: one component and one precinct per resolution, except
+  // the three 1 x 6 components of directed tile 13
+  function automatic void directed_geometry();
+    ncomp = (directed == 13) ? 3 : 1;
+    tx0 = 0;
+    ty0 = 0;
+    tx1 = (directed == 9 || directed == 10 || directed == 11) ? 32 : (directed == 12) ? 16 : 1;
+    ty1 = (directed == 9) ? 24 : (directed == 10 || directed == 11) ? 32 : (directed == 12) ? 16 : 6;
+    layers = (directed == 9 || directed == 10) ? 2 : (directed == 11) ? 12 :
+        (directed == 12) ? 1 : 3;
+    prog = (force_prog >= 0) ? force_prog : 0;
+    sop = (force_sop >= 0) ? 1'(force_sop) : directed == 9;
+    eph = (force_eph >= 0) ? 1'(force_eph) : directed == 9 || directed == 13;
+    tp_split = (force_tp >= 0 && prog != 3) ? 1'(force_tp) : 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = (directed == 9) ? 0 : 1;
+      xcb[c] = (directed == 12) ? 3 : 2;
+      ycb[c] = xcb[c];
+      style[c] = (force_style >= 0) ? force_style & style_mask : 0;
+      for (int r = 0; r < 6; r++) begin
+        ppx[c][r] = 15;
+        ppy[c][r] = 15;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -356,6 +430,10 @@ module tb_t2;
     int slope;
     int step;
     bit ff_rich;
+    if (directed >= 9) begin
+      directed_block(b);
+      return;
+    end
     length = 0;
     slope = (directed == 5) ? 60_000 : rnd(20000, 65535);
     ff_rich = rnd(0, 3) == 0;
@@ -409,7 +487,12 @@ module tb_t2;
         slope -= (directed == 5) ? 10000 : rnd(1, slope / 4 + 1);
       end
     end
-    for (int i = 0; i < length; i++) begin
+    code_bytes(b, ff_rich);
+  endfunction
+
+  function automatic void code_bytes(hd_model_block b, bit ff_rich);
+    b.data.delete();
+    for (int i = 0; i < b.final_length(); i++) begin
       byte unsigned v;
       v = ff_rich && rnd(0, 2) == 0 ? 8'hFF : 8'(next_random());
       if (i > 0 && b.data[i-1] == 8'hFF) v = 8'(rnd(0, 'h8F));
@@ -417,6 +500,99 @@ module tb_t2;
     end
     for (int j = 0; j < b.passes; j++)
     if (b.length[j] > 0 && b.data[b.length[j]-1] == 8'hFF) b.data[b.length[j]-1] = 8'h7F;
+  endfunction
+
+  // Passes of the given sizes, a hull point wherever the slope is not zero
+  function automatic void set_passes(hd_model_block b, int sizes[$], int slopes[$]);
+    int length;
+    b.passes = sizes.size();
+    b.zero_planes = rnd(0, 3);
+    b.area_overflow = 0;
+    b.hull_points = 0;
+    b.length = new[b.passes];
+    b.term = new[b.passes];
+    b.hull = new[b.passes];
+    b.slope = new[b.passes];
+    length = 0;
+    foreach (sizes[j]) begin
+      length += sizes[j];
+      b.length[j] = length;
+      b.term[j] = ends_segment(b.style, j, b.passes);
+      b.hull[j] = slopes[j] != 0;
+      b.slope[j] = slopes[j];
+      if (b.hull[j]) b.hull_points++;
+    end
+    code_bytes(b, rnd(0, 3) == 0);
+  endfunction
+
+  // Blocks of the fill-step tiles (block numbers of the encoder
+  // specification, section 1.1, one precinct per resolution):
+  //  9  48 blocks of one packet, each with a first pass of 20 bytes; block
+  //     0 has a second pass of 1,000 bytes at a high slope and block 47 one
+  //     of 9 bytes, which only fill step 1 can add to the empty layer-1
+  //     packet
+  //  10 a 32 x 32 tile at one level; resolution 0 takes its passes in the
+  //     bisection, the first HL block has 1,000 bytes at a high slope, and
+  //     HH block 54 has one pass of 9 bytes, first included by fill step 1
+  //  11 the same, with twelve layers and block 54 included in layer 10
+  //  12 the LL block with 120 passes of 2 to 4 bytes at low slopes, the HL
+  //     block with 1,500 bytes, then 3,000 bytes that step 2 must cut
+  //  13 three 1 x 6 components of up to three passes of 1 to 3 bytes
+  function automatic void directed_block(hd_model_block b);
+    int sizes [$];
+    int slopes[$];
+    int slope;
+    case (directed)
+      9: begin
+        sizes = '{20};
+        slopes = '{60_000};
+        if (b.index == 0) begin
+          sizes = '{20, 1000, 10};
+          slopes = '{60_000, 50_000, 20_000};
+        end
+        if (b.index == 47) begin
+          sizes = '{20, 9};
+          slopes = '{60_000, 30_000};
+        end
+      end
+      10, 11: begin
+        if (b.res == 0) begin
+          sizes = '{20};
+          slopes = '{60_000};
+        end
+        if (b.index == 16) begin
+          sizes = '{1000, 10};
+          slopes = '{40_000, 20_000};
+        end
+        if (b.index == 54) begin
+          sizes = '{9};
+          slopes = '{30_000};
+        end
+      end
+      12: begin
+        if (b.index == 0) begin
+          slope = 39_000;
+          for (int j = 0; j < 120; j++) begin
+            sizes.push_back(rnd(2, 4));
+            slopes.push_back(slope);
+            slope -= 100;
+          end
+        end
+        if (b.index == 1) begin
+          sizes = '{1500, 3000, 50};
+          slopes = '{60_000, 40_000, 10_000};
+        end
+      end
+      default: begin
+        slope = rnd(20_000, 65_535);
+        for (int j = rnd(0, 3); j > 0; j--) begin
+          sizes.push_back(rnd(1, 3));
+          slopes.push_back(rnd(0, 1) ? slope : 0);
+          slope -= rnd(1, 5000);
+        end
+      end
+    endcase
+    set_passes(b, sizes, slopes);
   endfunction
 
   // Pass tables and code bytes into the tile slot
@@ -509,6 +685,8 @@ module tb_t2;
     if (directed == 8) begin
       budget[0] = 10_000;
       budget[1] = 10_100;
+    end else if (directed >= 9) begin
+      directed_budgets();
     end else if (kind == 2) begin
       // tight: every layer between 85% and 100% of the lossless size
       permille = 850;
@@ -539,42 +717,96 @@ module tb_t2;
     for (int l = 0; l < layers; l++) if (budget[l] != 0) last_budget = l;
   endfunction
 
-  // Every budget held, and 97% of it reached where the lossless size is
-  // larger. Two cases of the specification's list are told apart and
-  // counted: a later budget that leaves less than 97%, and a layer before
-  // the last in which every block's next pass ends a segment.
+  // Budgets of the fill-step tiles, from exact totals of the model at the
+  // points that the bisection must choose: every first pass of tile 9 and
+  // the resolution-0 passes of tiles 10 and 11. The layers that fill step 1
+  // must fill get room for one small contribution. Layer 10 of tile 11 gets
+  // more, because the bound charges l + 1 bits to every block of a packet
+  // that is not yet open.
+  function automatic void directed_budgets();
+    int point;
+    foreach (tile.blocks[k])
+    for (int l = 0; l < 16; l++) begin
+      point = (directed == 9 || tile.blocks[k].res == 0) ? 1 : 0;
+      tile.blocks[k].layer_end[l] = min_int(point, tile.blocks[k].passes);
+      tile.blocks[k].layer_bytes[l] = -1;
+    end
+    case (directed)
+      9: begin
+        budget[0] = 32'(tile.tile_total(0));
+        budget[1] = 32'(tile.tile_total(1) + 40);
+      end
+      10: budget[0] = 32'(tile.tile_total(0) + 60);
+      11: begin
+        for (int l = 0; l < 10; l++) budget[l] = 32'(tile.tile_total(l));
+        budget[10] = 32'(tile.tile_total(10) + 150);
+      end
+      12: budget[0] = 3000;
+      default: begin
+        budget[0] = 33;
+        budget[1] = 38;
+        budget[2] = 72;
+      end
+    endcase
+  endfunction
+
+  // Every budget held, except in an impossible layer, and 97% of it reached
+  // where the lossless size is larger, except in the cases of the
+  // specification's fill table, whose name is printed
   function automatic void check_budgets(int t);
     longint unsigned got_bytes;
-    bit              whole_only;
-    int              next;
+    string           text;
     for (int l = 0; l < layers; l++) begin
+      step1_moves += tile.fill1_moves[l];
+      step1_rounds += tile.fill1_rounds[l];
+      step1_fallbacks += tile.fill1_fallback[l];
+      step2_cuts += tile.fill2_cut[l] >= 0;
+      step2_trials += tile.fill2_trials[l];
       if (budget[l] == 0) continue;
       got_bytes = tile.bytes_through(l);
-      if (!tile.budget_impossible && got_bytes > budget[l])
+      if (tile.layer_impossible[l]) begin
+        impossible_layers++;
+        continue;
+      end
+      if (got_bytes > budget[l])
         fail($sformatf("tile %0d layer %0d: model allocates %0d bytes over a budget of %0d", t, l,
                        got_bytes, budget[l]));
-      if (tile.budget_impossible || tile.lossless_bytes[l] <= budget[l]) continue;
+      if (tile.lossless_bytes[l] <= budget[l]) continue;
       fill_layers++;
       if (got_bytes * 100 >= longint'(budget[l]) * 97) continue;
-      whole_only = l != layers - 1;
-      foreach (tile.blocks[k]) begin
-        next = tile.blocks[k].layer_end[l];
-        if (next < tile.blocks[k].passes && !tile.blocks[k].term[next]) whole_only = 0;
-      end
-      if (tile.effective_budget[l] * 100 < longint'(budget[l]) * 97) begin
-        fill_squeezed++;
-        $display("tile %0d layer %0d: %0d of %0d budget bytes, a later budget leaves %0d", t, l,
-                 got_bytes, budget[l], tile.effective_budget[l]);
-      end else if (whole_only) begin
-        fill_whole++;
-        $display("tile %0d layer %0d: %0d of %0d budget bytes, every next pass ends a segment", t,
-                 l, got_bytes, budget[l]);
-      end else begin
-        fill_short++;
-        $display("tile %0d layer %0d: %0d of %0d budget bytes (%0d per mille), lossless %0d", t,
-                 l, got_bytes, budget[l], got_bytes * 1000 / budget[l], tile.lossless_bytes[l]);
-      end
+      text = $sformatf("tile %0d layer %0d: %0d of %0d budget bytes (%0d per mille), lossless %0d",
+                       t, l, got_bytes, budget[l], got_bytes * 1000 / budget[l],
+                       tile.lossless_bytes[l]);
+      case (tile.fill_case[l])
+        FILL_LATER_BUDGET, FILL_HEADER_BITS, FILL_TERMINATED, FILL_SIXTEEN, FILL_CUT_REST, FILL_CUT_HEADER,
+            FILL_CUT_COUNT: begin
+          if (!fill_excused.exists(tile.fill_case[l])) fill_excused[tile.fill_case[l]] = 0;
+          fill_excused[tile.fill_case[l]]++;
+          $display("%s, excused: %s (%s)", text, fill_case_text(tile.fill_case[l]),
+                   tile.fill_note[l]);
+        end
+        default: begin
+          fill_short++;
+          $display("%s, no case of the fill table: %s (%s)", text,
+                   fill_case_text(tile.fill_case[l]), tile.fill_note[l]);
+        end
+      endcase
     end
+  endfunction
+
+  function automatic string fill_case_text(fill_case_e fill_case);
+    case (fill_case)
+      FILL_LATER_BUDGET: return "a later budget leaves too little room";
+      FILL_HEADER_BITS:  return "one more contribution costs more than the room left";
+      FILL_TERMINATED:   return "only whole terminated passes can be taken";
+      FILL_SIXTEEN:      return "no cut pass covers the gap and sixteen whole-pass trials do not close it";
+      FILL_CUT_REST:     return "the cut count ends inside the rest of an earlier cut pass";
+      FILL_CUT_HEADER:   return "the cut block's own header growth takes the gap";
+      FILL_CUT_COUNT:    return "the cut count of step 2 leaves room or does not fit";
+      FILL_LAST_PASS:    return "a block's last pass cannot be cut before the last layer";
+      FILL_STEP_FITS:    return "a block's smallest step still fits";
+      default:           return "filled";
+    endcase
   endfunction
 
   // Expected stream, tile-part sizes and counts of what the tile exercised
@@ -603,6 +835,8 @@ module tb_t2;
       for (int l = 0; l < layers; l++) begin
         if (tile.blocks[k].layer_bytes[l] < 0) continue;
         cut_passes++;
+        if (tile.blocks[k].layer_bytes[l] <= tile.blocks[k].length_at(tile.blocks[k].layer_end[l]-1))
+          cuts_in_rest++;
         if (tile.blocks[k].term[tile.blocks[k].layer_end[l]-1]) cut_segment_ends++;
       end
     end
@@ -616,7 +850,7 @@ module tb_t2;
       build_model();
       tries++;
     end while ((tile.blocks.size() > (budgets ? 60 : blocks_max) || tile.tag_nodes > 1200) &&
-               tries < 50 && directed != 3);
+               tries < 50 && directed != 3 && directed < 9);
     if (directed == 3 && (tile.blocks.size() != 4096 || tile.tag_nodes != 5461))
       fail($sformatf("full tile has %0d blocks and %0d nodes", tile.blocks.size(),
                      tile.tag_nodes));
@@ -661,6 +895,7 @@ module tb_t2;
       choose_budgets();
       for (int l = 0; l < 16; l++) job.budget[l] = budget[l];
       tile.allocate();
+      bound_increments += tile.bound_increments;
       budget_tiles++;
       if (tile.budget_impossible) impossible_tiles++;
       if (!chain) model_records();
@@ -673,6 +908,7 @@ module tb_t2;
     end
     tile.packetize(layers);
     if (budgets) check_budgets(t);
+    if (directed >= 9) check_fill_shape();
     expect_stream();
   endfunction
 
@@ -721,15 +957,8 @@ module tb_t2;
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // One tile through both stages, compared with the model
-  // ---------------------------------------------------------------------------
-
-  task automatic run_tile(int t);
-    longint began;
-    longint packet_began;
-    longint packet_ended;
-    began = cycle;
+  // Tile, layers, records, blocks and packets of the model, by verbosity
+  function automatic void show_tile(int t);
     if (verbose)
       $display("tile %0d: box %0d %0d %0d %0d, %0d comps, prog %0d, layers %0d, sop %0d eph %0d tp %0d, %0d blocks, %0d packets, %0d bytes",
                t, tx0, ty0, tx1, ty1, ncomp, prog, layers, sop, eph, tp_split, tile.blocks.size(),
@@ -748,8 +977,9 @@ module tb_t2;
           string text;
           text = "";
           for (int p = 0; p < tile.blocks[k].passes; p++)
-            text = {text, $sformatf(" %0d%s", tile.blocks[k].length[p],
-                                    tile.blocks[k].term[p] ? "t" : "")};
+            text = {text, $sformatf(" %0d%s%s", tile.blocks[k].length[p],
+                                    tile.blocks[k].term[p] ? "t" : "",
+                                    tile.blocks[k].hull[p] ? "h" : "")};
           $display("block %0d style %0d ends %0d %0d %0d %0d:%s", k, tile.blocks[k].style,
                    tile.blocks[k].layer_end[0], tile.blocks[k].layer_end[1],
                    tile.blocks[k].layer_end[2], tile.blocks[k].layer_end[3], text);
@@ -763,8 +993,22 @@ module tb_t2;
                    tile.packets[i].body_length[j], tile.packets[i].body_offset[j]);
       end
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One tile through both stages, compared with the model
+  // ---------------------------------------------------------------------------
+
+  task automatic run_tile(int t);
+    longint began;
+    longint packet_began;
+    longint packet_ended;
+    began = cycle;
+    show_tile(t);
     got.delete();
     got_starts.delete();
+    plan_parts = 0;
+    tile_now = t;
 
     if (chain) begin
       job_rate.job    <= job;
@@ -844,6 +1088,13 @@ module tb_t2;
                      i - packet_at[packet], got[i], want[i]));
     end
     if (got_starts.size() != part_bytes.size()) fail("tile-part starts");
+    begin
+      automatic int planned = 0;
+      for (int p = 0; p < plan_parts; p++) planned += plan_bytes[p];
+      if (planned != got.size())
+        fail($sformatf("tile %0d: %0d bytes in the stream, %0d in the tile-part plan", t,
+                       got.size(), planned));
+    end
     begin
       automatic int at = 0;
       foreach (part_bytes[p]) begin
@@ -928,6 +1179,37 @@ module tb_t2;
     end
   endfunction
 
+  // Shapes that the fill-step tiles must give in the model
+  function automatic void check_fill_shape();
+    case (directed)
+      9: begin
+        if (tile.blocks[47].layer_end[0] != 1 || tile.blocks[47].layer_end[1] != 2)
+          fail($sformatf("block 47 ends layers at passes %0d and %0d, want 1 and 2",
+                         tile.blocks[47].layer_end[0], tile.blocks[47].layer_end[1]));
+        for (int k = 1; k < 47; k++)
+        if (tile.blocks[k].layer_end[1] != 1) fail($sformatf("block %0d gains in layer 1", k));
+      end
+      10, 11: begin
+        if (tile.blocks[54].first_layer != layers - 2)
+          fail($sformatf("block 54 first included in layer %0d, want %0d",
+                         tile.blocks[54].first_layer, layers - 2));
+      end
+      12: begin
+        if (tile.bytes_through(0) < 2_970)
+          fail($sformatf("%0d bytes of a 3,000-byte budget", tile.bytes_through(0)));
+      end
+      13: begin
+        if (!tile.budget_impossible) fail("no impossible layer");
+        foreach (tile.blocks[k])
+        if (tile.blocks[k].layer_end[1] != 0)
+          fail($sformatf("block %0d gains in an impossible layer", k));
+        if (tile.bytes_through(2) > 72)
+          fail($sformatf("layer 2 ends at %0d bytes, budget 72", tile.bytes_through(2)));
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Reset in mid-traffic; the memory models and the sink reset with it.
   task automatic apply_reset();
     rst_n           <= 1'b0;
@@ -966,13 +1248,16 @@ module tb_t2;
     void'($value$plusargs("tp=%d", force_tp));
     void'($value$plusargs("style=%d", force_style));
     void'($value$plusargs("every=%d", force_every));
+    void'($value$plusargs("levels=%d", force_levels));
+    void'($value$plusargs("bound_check=%d", bound_check));
+    void'($value$plusargs("layers=%d", force_layers));
     void'($value$plusargs("style_mask=%d", style_mask));
     void'($value$plusargs("blocks_max=%d", blocks_max));
     void'($value$plusargs("limit=%d", limit));
     void'($value$plusargs("model_only=%d", model_only));
     rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
     stall_state = (longint'(seed) + 1) * 64'hD6E8_FEB8_6659_FD93;
-    if (directed == 8) budgets = 1;
+    if (directed >= 8) budgets = 1;
     hd_model_tables::build();
     model_mem = new();
     model_coder = new();
@@ -990,6 +1275,7 @@ module tb_t2;
     for (int t = 0; t < tiles; t++) begin
       make_tile(t);
       if (model_only) begin
+        show_tile(t);
         @(posedge clk);
         continue;
       end
@@ -1009,13 +1295,22 @@ module tb_t2;
              stuffed_endings, late_blocks);
     $display("contributions ending inside a pass: %0d, of them in a pass that ends a segment: %0d",
              cut_passes, cut_segment_ends);
+    $display("contributions ending in the rest of a pass cut by an earlier layer: %0d",
+             cuts_in_rest);
     if (!chain) $display("fill records sent by the testbench: %0d", fill_record_count);
     $display("packet stage clocks over all tiles: %0d", packet_clocks);
     if (budgets) begin
       $display("budgeted tiles: %0d, with an impossible budget: %0d", budget_tiles,
                impossible_tiles);
-      $display("budgeted layers above the lossless size: %0d, below 97%%: %0d, limited by a later budget: %0d, by whole passes: %0d",
-               fill_layers, fill_short, fill_squeezed, fill_whole);
+      $display("impossible layers: %0d", impossible_layers);
+      $display("budgeted layers above the lossless size: %0d, below 97%% in no case of the table: %0d",
+               fill_layers, fill_short);
+      foreach (fill_excused[c])
+        $display("below 97%%, excused as %s: %0d", fill_case_text(c), fill_excused[c]);
+      $display("fill step 1 moves: %0d in %0d kept rounds, rounds undone by the exact check: %0d",
+               step1_moves, step1_rounds, step1_fallbacks);
+      $display("fill step 1 moves whose own growth exceeds their own bound: %0d", bound_increments);
+      $display("fill step 2 cut blocks: %0d, trials: %0d", step2_cuts, step2_trials);
       if (fill_check && fill_short > 0)
         fail($sformatf("%0d of %0d layers below 97%% of their budget", fill_short, fill_layers));
     end
