@@ -405,39 +405,26 @@ EPH, and 14 bytes for each tile-part that only those layers open (one a
 layer with TP_SPLIT under LRCP, none otherwise). A layer without a budget,
 and without a later budgeted layer, takes every pass.
 
-For a threshold T, a block's truncation point in layer l is its last hull
-point with slope at least T, or its point of layer l - 1 if that is later.
-The exact tile total at T is the byte count through layer l, counted as
-above. Bisection runs 16 iterations with
-lo = 0 and hi = T_(l-1) (65536 for the first layer): mid = (lo + hi) >> 1,
-and hi = mid when the total at mid is within B'_l, else lo = mid. T_l = hi.
+Notation. For block k, before layer l: c_k passes and b_k code bytes sent
+by the earlier layers (b_k lies inside pass c_k - 1 when an earlier layer
+cut that pass), Lblock lambda_k, zero bit-planes z_k, and inc_k true when
+c_k > 0. L_k(p) is the cumulative length of the block's first p passes
+(section 9). A point of block k in layer l is a pass count p >= c_k and an
+end byte e: e = b_k when p = c_k, e = L_k(p) for a whole pass, and
+L_k(p - 1) < e < L_k(p) for a cut pass. The block's own header bits at a
+point are Q_k(p, e) = 0 when p = c_k, and otherwise::
 
-Two fill steps follow, in this order. Each visits the blocks once, in the
-tile's canonical order, and each trial keeps a change only when the exact
-total with it stays within B'_l. The canonical order takes the packets of
-layer l by component, then resolution, then precinct in raster order of the
-precinct grid, and the blocks of a packet band by band (LL, or HL, LH, HH),
-each band's blocks in raster order. It does not depend on the progression
-order, and neither does the tile total, because a packet's size depends
-only on its own precinct's tag trees and its blocks' state.
+  Q_k(p, e) = pc(p - c_k) + (r + 1) + sum over segments i of
+  (lambda_k + r + floor(log2 n_i))
 
-1. A block's next hull point after its layer-l point is tried.
-2. The passes after a block's layer-l point are tried whole, one at a time,
-   up to the first that does not fit. That pass is then cut: the
-   contribution ends after the largest count of its code bytes that fits
-   and whose last byte is not 0xFF, and no byte of it is taken when no
-   count qualifies. A pass that ends a codeword segment is cut only in the
-   tile's last layer, because no later layer could signal the rest of its
-   segment.
-
-A cut pass counts in the layer's pass count. A later layer adds to the block
-from the pass after it and sends the rest of the cut pass with it, in the
-same codeword segment. A whole pass never ends on 0xFF (section 7), so no
-packet body holds 0xFF followed by a byte above 0x8F.
-
-If the total with no new contribution already exceeds B'_l, the layer gets
-no new contribution, the tile completes, and its status has
-``BUDGET_IMPOSSIBLE``.
+where the contribution from byte b_k to byte e is split into codeword
+segments after every pass before pass p - 1 that ends a segment, segment i
+holds n_i passes and s_i bytes (the last one ends at e), r = max(0, max over
+i of (floor(log2 s_i) + 1 - floor(log2 n_i)) - lambda_k) is the Lblock
+increase, and pc(n) is the length of the pass-count code: 1, 2, 4, 9 or 16
+bits for n = 1, 2, 3 to 5, 6 to 36, 37 to 164. Q_k is exact: it is the part
+of the packet header that only block k's own state decides (pass count,
+Lblock increase, length fields).
 
 10.1 Fill Reached
 -----------------
@@ -445,8 +432,8 @@ no new contribution, the tile completes, and its status has
 The lossless size of layer l is its exact total when layer l takes every
 pass that the earlier layers left. Every budgeted layer ends within its
 budget unless ``BUDGET_IMPOSSIBLE`` is set. Where the lossless size is
-larger than the budget, the rules above reach at least 97% of it except in
-the cases below.
+larger than the budget, the rules of sections 10.2 to 10.5 reach at least
+97% of it except in the cases below.
 
 .. list-table::
    :header-rows: 1
@@ -465,6 +452,221 @@ the cases below.
      - Only whole passes can be taken, so the room left is smaller than
        the cost of every block's next pass. A cut would lose the rest of
        the segment for every later layer.
+   * - No next pass that can be cut covers the gap, and sixteen whole-pass
+       trials do not close it
+     - Step 2 makes at most sixteen whole-pass trials a layer. With the
+       whole passes short against a gap of more than 3% of the budget, left
+       by the bounds of step 1, the trials run out first.
+   * - The cut count ends inside the rest of a pass that an earlier layer
+       cut
+     - A contribution needs a new pass, so the block takes nothing in this
+       layer, and the walk goes on with the other blocks.
+   * - The cut block's own header growth takes the gap
+     - Only the cut block is tried for a cut. When its new length field and
+       pass count alone exceed the gap, step 2 goes on with whole passes
+       only, and another block's pass that could have been cut is not.
+   * - The cut count of step 2 leaves room, or does not fit
+     - The count removes only the whole pass's overshoot from the body, so
+       header bits saved by a shorter length field stay unused, and a
+       stuffing change at that count can push trial 2 over, after which
+       the step goes on with whole passes only.
+
+10.2 Canonical order and tile-part bins
+---------------------------------------
+
+Every sweep over a layer (base, bisection, fill step 1 marking, exact check,
+fill step 2 marking and trials, commit) and every order named in this section
+is the canonical order of the layer's packets: component c from 0, then
+resolution r from 0, then the precincts of (c, r) in raster order of the
+precinct grid (rows from the top, each row from the left), and inside a
+packet the blocks band by band (LL, or HL, LH, HH) in raster order of the
+precinct's part of the band's block grid. The size of a packet depends only
+on its own precinct's tag trees and its blocks' state, so a total does not
+depend on the order; the order matters only where a rule below picks the
+first block or accepts moves one after another.
+
+A packet's tile-part bin is the progression's outermost index at the packet
+when TP_SPLIT is set (the layer for LRCP, the resolution for RLCP and RPCL,
+the component for CPRL; PCRL is refused with TP_SPLIT) and 0 otherwise. The
+tile-parts of a tile are its used bins in increasing order, so they are the
+tile-parts of section 12, and their packet bytes are summed per bin in the
+same canonical walk.
+
+10.3 Layer steps
+----------------
+
+Each layer l up to the last budgeted layer runs the steps below in order. The
+exact total at a set of points is the tile's byte count through layer l, by
+the rule of the first paragraph, with every packet coded exactly (section 11).
+The last exact total T is the exact total of the points in force, updated by
+each step below that keeps a change.
+
+1. Base. Every block's point in layer l is its point of layer l - 1 (c_k,
+   b_k). If the exact total exceeds B'_l, the layer is impossible: see 10.5.
+   Otherwise T is that total.
+2. Bisection, 16 iterations with lo = 0 and hi = T_(l-1) (65536 for the first
+   layer, and for a layer whose earlier layers were all impossible): mid =
+   (lo + hi) >> 1, and hi = mid when the exact total at mid is within B'_l,
+   else lo = mid. T_l = hi. At a threshold t a block's point is its last hull
+   point with slope at least t, or c_k if that is later. T becomes the exact
+   total at T_l (the base total when no iteration fitted). The points at T_l
+   are the bisection choices p_k, with end bytes e_k.
+3. Fill step 1 (10.4.1), then its exact check.
+4. Fill step 2 (10.4.2).
+5. Commit. Every block's point becomes its layer-l point, its Lblock is
+   raised as its header coded it, and the tag trees keep the layer's coding.
+   The packet bytes of the layer go into the bins of 10.2.
+
+Fill records. A fill step that moves a block in layer l gives it one fill
+record in that layer, however many changes it made. A tile holds at most
+4,096 fill records. With R the records of the tile's earlier layers, fill
+step 1 accepts a move only while R plus the moves it has accepted in this
+layer, in every round, that one included, is at most 4,080, and fill step 2
+runs only when R is at most 4,080, so that its at most sixteen moves always
+find a record.
+
+10.4 Fill steps
+---------------
+
+10.4.1 Fill step 1, bounded
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fill step 1 runs in rounds. A round is one marking sweep in canonical
+order, with no coder trial, from the points in force at its start (p_k, e_k:
+the bisection choices in the first round), against the last exact total T
+at its start. Block k is a candidate when it has a hull point after p_k;
+q_k is the first such point (the smallest pass count q > p_k whose pass
+q - 1 is a hull point), with end byte L_k(q_k). A candidate takes q_k
+when::
+
+  T + (sum of the byte bounds of the moves accepted so far in this round)
+    + beta_k <= B'_l
+
+and the record rule above allows it. Otherwise it keeps p_k. The byte bound
+of the move is::
+
+  beta_k = (L_k(q_k) - e_k) + ceil(9 * d_k / 64) + F_k
+
+  d_k = Q_k(q_k, L_k(q_k)) - Q_k(p_k, e_k)
+        + [not inc_k and p_k = c_k] * (4 * (V_k - 1) + z_k + V_k)
+        + [packet not open at k] * (1 + N_P * (l + 1))
+
+  F_k = [no move into packet P accepted yet in this round] * (ceil(H / 8) + 1)
+
+where P is the block's packet in layer l; N_P is the number of blocks of P;
+V_k is the number of levels of the tag trees of the block's precinct band (1
+for a band of one block; a level of w x h nodes, w * h > 1, has a parent level
+of ceil(w / 2) x ceil(h / 2) nodes); H is the largest header byte count,
+without SOP and EPH, of any packet of layer l at the last exact total; and
+P is open at k when a block of P before k in canonical order, or k itself,
+has p_j > c_j, or a move into P has been accepted in this round. [x] is 1
+when x holds and 0 otherwise. d_k may be negative, and ceil rounds towards
+plus infinity, so ceil(9 * d_k / 64) = (9 * d_k + 63) >> 6 with an
+arithmetic shift. The terms are these.
+
+* L_k(q_k) - e_k: the body bytes the move adds.
+* Q_k(q_k, .) - Q_k(p_k, .): the move's own header bits (pass count code,
+  Lblock increase, length fields), exact. The inclusion bit of a block
+  included in an earlier layer is sent in every non-empty packet, so it
+  does not change.
+* First inclusion (the block has no contribution yet, in earlier layers or
+  at p_k): 4 * (V_k - 1) bits, at least the number of children of every
+  node on the block's path in the inclusion tree, and z_k + V_k bits, at
+  least the block's zero bit-plane code from every node's stored lower
+  bound.
+* A packet that is not open may be empty at the last exact total. Making it
+  non-empty costs at most the non-empty bit and, for every block of the
+  packet, its inclusion code: one bit for a block included earlier, and at
+  most l + 1 bits of the inclusion tree for a block not yet included
+  (every band root and every other unknown node on the frontier is coded
+  from its stored lower bound, at least 0, up to l + 1, and each such node
+  lies above a block of its own).
+* ceil(9 * d_k / 64) and F_k: header bit stuffing at its worst. A header of
+  N bits takes at most ceil(9 N / 64) + 1 bytes and at least ceil(N / 8),
+  so the header of P grows by at most ceil(h / 8) + 1 + ceil(9 D / 64)
+  bytes, where h <= H is its byte count at the last exact total and D, the
+  growth of its header bits, is at most the sum of the d of the moves into
+  P. F_k charges ceil(H / 8) + 1 once a packet.
+* SOP and EPH are sent with empty packets too, so a move does not change
+  them.
+
+doc/rate.rst, section 1.6, shows that the sum of the bounds of the accepted
+moves is never below their exact effect on the tile total. When a round
+moved a block, one exact dry run is made at the round's choices. If it
+fits, T is its total and the choices stay. If it does not fit, which a
+correct bound makes unreachable, every move of the round is undone (the
+points and T of the round's start hold: for the first round, the bisection
+choices), a cover point counts the case, and the step ends. A round that
+moved no block makes no dry run and ends the step. Otherwise another round
+follows while fewer than eight rounds have run and the gap B'_l - T is
+more than floor(B'_l / 32) bytes. Rounds let a block take one hull point a
+round where the bisection stops short of a run of hull points of equal
+slope.
+
+10.4.2 Fill step 2, exact
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let G = B'_l - T, the gap. When G is 0, or the record rule forbids it, the
+step makes no trial. Otherwise one marking sweep in canonical order looks at
+every block k with a next pass (p_k below its pass count), where p_k and e_k
+are now the points after step 1, and n_k = L_k(p_k + 1) - e_k is the length
+of that next pass from the block's end byte (with the rest of a cut pass).
+The next pass can be cut when it does not end a codeword segment, or when l
+is the tile's last layer.
+
+A trial sets one block's point and codes only that block's packet; its exact
+total is T less the packet's bytes at the points in force plus its bytes with
+the trial point. A trial is kept when its exact total is within B'_l; then T
+becomes that total and the point stays.
+
+Cut. The cut block is the first block in canonical order whose next pass can
+be cut and has n_k >= G. Its cut takes one or two trials.
+
+1. Trial 1 sets the whole next pass (p_k + 1, e_k + n_k). If it is kept,
+   the step ends.
+2. Otherwise trial 1's exact total T1 exceeds B'_l, and the count is m_1 =
+   n_k - (T1 - B'_l): the whole pass less the bytes by which it overshoots.
+   A shorter contribution never has more header bits, so only a change of
+   the header's bit stuffing can keep m_1 from fitting. When m_1 > 0 and
+   the code byte at offset e_k + m_1 - 1 of the block is 0xFF, m = m_1 - 1,
+   else m = m_1 (coded data never holds two 0xFF bytes in a row, so one
+   step is enough). When e_k + m > L_k(p_k), trial 2 sets (p_k + 1,
+   e_k + m); if it is kept, the step ends. Otherwise (m is 0, or the count
+   would end inside the rest of a pass that an earlier layer cut), or when
+   trial 2 does not fit, the cut keeps nothing and no other count is tried.
+
+Whole passes. When there is no cut block, or its cut kept nothing, whole
+passes are tried in canonical order from the first block, passing over the
+cut block. A block is tried when it has a next pass no longer than the gap
+left, B'_l - T at its turn; a trial sets its whole next pass (p_k + 1,
+e_k + n_k). When the trial is kept, the same block is tried again with its
+following pass before the walk moves on; otherwise the walk moves on to the
+next block. A block whose next pass is longer than the gap left cannot take
+it whole: when that pass can be cut, the block is cut as the cut block is
+(trial 1 with the whole pass, then trial 2 at its count), and the step ends
+when the cut keeps a count; otherwise, or when the pass cannot be cut, the
+walk moves on without a trial. The step makes at most sixteen trials in
+this walk, the cut trials included, and ends after the last block.
+
+A cut pass counts in the layer's pass count. A later layer adds to the block
+from the pass after it and sends the rest of the cut pass with it, in the
+same codeword segment. A pass that ends a codeword segment is cut only in
+the tile's last layer, because no later layer could signal the rest of its
+segment. A whole pass never ends on 0xFF (section 7), and a cut never ends
+on 0xFF, so no packet body holds 0xFF followed by a byte above 0x8F.
+
+10.5 Impossible layers
+----------------------
+
+If the base total of layer l exceeds B'_l, the layer is impossible: the
+tile's status gets ``BUDGET_IMPOSSIBLE``, every block's layer-l point is its
+point of layer l - 1, T_l = T_(l-1) (65536 for the first layer), no fill
+step runs and no fill record is made, and the commit step codes the layer's
+packets (all empty) into their bins. The next layer starts from exactly the
+state that a layer with no new contribution leaves: its base points are
+these points, its bisection starts from lo = 0 and hi = T_l, and its fill
+steps start from its own bisection choices and its own exact totals. The
+tile goes on with the later layers by the same rules and completes.
 
 11. Packets and Progression
 ===========================

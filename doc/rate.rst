@@ -101,25 +101,29 @@ the block's last pass.
 1.3 Sweeps
 ----------
 
-A sweep is one walk of the packets of the layer in hand. Every sweep except
-the commit sweep takes them in the canonical order of the encoder
-specification, section 10, which is also the order of the fill steps: a nest
-of counters over component, resolution and the precinct grid of
-``hd_t2_geom`` gives one precinct a clock, so no position of the reference
-grid is stepped over. ``hd_rate_blocks`` sets up the three bands of a
-precinct once, one band a clock in a three-stage pipeline, then gives each
-band and its blocks one beat a clock, and walks them again from the same
-set-up for the code walk, for the kept and the trial run of a fill trial and
-for a resumed search. A packet therefore costs its blocks twice (marking and
-code) and about a dozen clocks. For every packet the walker sends a marking
+A sweep is one walk of the packets of the layer in hand in the canonical
+order of the encoder specification, section 10.2: component, resolution,
+then the precincts of the resolution in raster order, and inside a packet
+the blocks band by band in raster order. ``hd_rate_walk`` holds a nest of
+counters over the precinct grids that ``hd_t2_geom`` computes once a tile,
+and moves to the next precinct in one clock, or one clock more where a
+component and resolution holds no precinct. Only the commit sweep walks the
+job's progression order, through ``hd_t2_iter`` in its one-layer mode,
+because ``hd_t2_fill`` keeps one queue of fill records a layer and looks
+them up in the order of ``hd_t2``'s walk (section 2.1).
+
+``hd_rate_blocks`` sets up the bands of a precinct once a packet, one band
+a clock through a three-stage pipeline (the precinct's cells clipped to
+the band, the products of the leaf base and of the first block, the band's
+set-up), and counts the packet's blocks. It then gives a band beat and the
+band's blocks in raster order, a beat a clock, and gives them again from
+the same set-up for the code walk, the kept and the trial run of a fill
+trial and a resumed search. For every packet the walker sends a marking
 walk of the packet's blocks, the packet start, a code walk when any block
 contributes, and the packet end. The operations are those of the packet
-stage datasheet, section 2.
-
-The commit sweep still walks the job's progression order through the
-one-layer mode of ``hd_t2_iter``, so that the fill records reach
-``hd_t2_fill``, which holds one queue a layer, in the order of the packet
-stage's walk. The packet totals do not depend on the order.
+stage datasheet, section 2. A packet costs its blocks twice, a band beat a
+band in each walk, the set-up and about four clocks of packet start and
+end.
 
 On a marking operation the source reads the block's record and slots and
 forms the trial contribution. A trial reads only the pass entries between
@@ -137,42 +141,60 @@ updates are dropped with it. The sweep total is the sum over the packets of
 the layer of the coder's SOP, header and EPH bytes and of the body bytes
 counted on the marking walk. A trial fits when the committed bytes of the
 earlier layers, the sweep total and 14 bytes for each tile-part opened
-through this layer are together within the effective budget.
+through this layer are together within the effective budget. The tally
+also keeps the largest header of a packet of the last kept full sweep,
+which fill step 1 needs.
 
-A fill trial changes one block, and the headers of the other packets do not
-depend on it, so a fill sweep codes one packet. The walk first searches,
-marking blocks without sending them to the coder, until the packet that
-holds the block to try. That packet is then coded twice, with the kept
-contributions and with the block's trial point, each as a coder trial of
-its own. The sweep total is the kept total less the bytes of the first run
-plus those of the second. The coder must be empty before the second run,
-because it stamps tree writes with the trial number current at the write.
-The walk then stays on that packet, and the next fill sweep takes up its
-search there unless the block it starts from lies earlier in the walk, in
-which case the search starts from the first packet. The kept totals are
-those of the base sweep, then of each sweep or fill trial that is kept.
+A fill trial of step 2 changes one block, and the headers of the other
+packets do not depend on it, so it codes one packet. The walk first
+searches, marking blocks without sending them to the coder, until the
+packet that holds the block to try. That packet is then coded twice, with
+the kept contributions and with the block's trial point, each as a coder
+trial of its own. The sweep total is the kept total less the bytes of the
+first run plus those of the second. The coder must be empty before the
+second run, because it stamps tree writes with the trial number current at
+the write. The walk then stays on that packet, and the next fill sweep takes
+up its search there unless the block it starts from lies earlier in the
+walk, in which case the search starts from the first packet.
 
 1.4 Layer sequence
 ------------------
 
-Each searched layer runs the sweeps below, in this order.
+Each searched layer runs the sweeps below, in this order (encoder
+specification, section 10.3).
 
 1. One sweep with no new contribution. Its packet count gives the effective
    budget, one later layer a clock. If this sweep does not fit, the layer
    keeps T_l = T_(l-1), the flag ``BUDGET_IMPOSSIBLE`` is raised, and the
-   commit sweep follows at once.
+   commit sweep follows at once (section 10.5).
 2. Sixteen bisection sweeps at mid = (lo + hi) >> 1. A fitting trial becomes
-   the upper slot, another the lower slot. T_l is the final hi.
-3. Fill step 1. One one-packet sweep per block with a hull point after its
-   point, trying that point. A sweep names its block by its place in the
-   walk and passes over blocks without a candidate, so such a block costs
-   no sweep.
-4. Fill step 2. One-packet sweeps that add the block's next pass whole
-   while it fits.
-   The first pass that does not fit is cut. The byte count is bisected on
-   the total without header bit stuffing, then steps down, skipping counts
-   whose last byte (read from the tile slot) is 0xFF, until the exact total
-   fits. A segment-ending pass is cut only in the tile's last layer.
+   the upper slot, another the lower slot. T_l is the final hi. The last
+   exact total is that of the last sweep kept.
+3. Fill step 1, one full sweep a round. On the marking walk of each packet
+   the source scans each block's window from its upper slot to its next
+   hull point, forms the byte bound of section 1.6 in one more clock and
+   accepts the move while the last exact total plus the bounds accepted so
+   far in the round fits the effective budget and the fill records leave
+   room. An accepted block writes that point into its trial slot, and its
+   fill mark names the round when the block has none yet; any other block
+   writes its upper slot into its trial slot. The code walk then codes the
+   packet at those choices, so the sweep's total is the round's exact check
+   and no separate dry run is needed. If it fits, the slots change roles as
+   for a fitting bisection trial, and another round follows while fewer
+   than eight have run and the gap is more than a 32nd of the effective
+   budget. If not, the upper slots still hold the round's start, the marks
+   of that round are not taken, the cover point ``c_fill1_fallback`` counts
+   the case, and step 2 follows.
+4. Fill step 2. A search sweep finds the first block whose next pass can be
+   cut and covers the gap, and tries that pass whole (trial 1). If that does
+   not fit, the count is the pass less trial 1's overshoot, one byte less
+   where the code byte before its end (read from the tile slot) is 0xFF,
+   and trial 2 codes it when the count ends past the rest of a pass that an
+   earlier layer cut. Otherwise, or when no such block exists, search
+   sweeps walk the blocks again from the first, other than the cut block,
+   and try the whole next pass of a block whose next pass is no longer than
+   the gap left; a kept pass is followed by a trial of the same block's
+   following pass. Sixteen whole-pass trials at most.
 5. The commit sweep, with the coder's committed state. It moves every
    block's committed end and Lblock on, adds the packet bytes to the
    tile-part bins, and writes a fill record for every block that a fill
@@ -183,10 +205,66 @@ A layer that takes every pass runs only its commit sweep.
 1.5 Byte count
 --------------
 
-Tile-parts are binned as the encoder specification, section 12, gives: by
-layer for LRCP, by resolution for RLCP and RPCL, by component for CPRL, and
-one bin otherwise. The main header and the marker segments of a tile-part
+Tile-parts are binned per packet as the encoder specification, section
+10.2, gives: by layer for LRCP, by resolution for RLCP and RPCL, by
+component for CPRL, and one bin otherwise, so a walk in any order sums the
+same bins. The main header and the marker segments of a tile-part
 header other than SOT and SOD are outside every budget.
+
+1.6 Fill step 1 bound
+---------------------
+
+The encoder specification, section 10.4.1, defines the byte bound beta_k
+of a move of fill step 1. The sum of the bounds of the moves accepted in a
+round is never below their exact effect on the tile total, for these
+reasons.
+
+* Only packets of layer l change, and each only through its own blocks, so
+  the effect is a sum over packets P of the growth of P's body and header.
+  SOP and EPH are the same for an empty and a non-empty packet.
+* The body of P grows by exactly the sum of L_k(q_k) - e_k of its moves.
+* The header bits of P grow by at most the sum D of the d_k of its moves.
+  Pass count, Lblock increase and length fields depend only on the block's
+  committed Lblock and its own passes and bytes, so Q_k(q_k) - Q_k(p_k) is
+  exact, and the inclusion bit of a block included earlier is sent either
+  way. Within one packet a tag-tree node emits its bits once, from
+  max(stored lower bound, parent's value) up to min(value, threshold) plus a
+  1 when its value is reached and not yet known, whatever block first
+  passes it. A first inclusion in layer l lowers the value of each node on
+  the block's path to l. A path node that was coded before emits the same
+  number of bits as before (its zeros to l and a 1, against zeros to l + 1);
+  a path node or a child of a path node that the coding did not reach
+  before emits at most one bit now. So the inclusion tree grows by at most
+  the number of children of the path nodes, at most 4 * (V_k - 1), and for
+  several first inclusions in one band every node of the union of their
+  paths and children is counted at least once. The zero bit-plane nodes
+  that a newly included block codes first form the end of its path; their
+  zeros add up to at most its leaf value z_k less its top node's floor, and
+  each emits at most one 1, so z_k + V_k bits. A packet that was empty at
+  the last exact total had one bit; non-empty at the old values it holds
+  the non-empty bit, one inclusion bit for each block included earlier and
+  the inclusion tree of the others. Of that tree only the frontier nodes
+  (value above l, parent known or none) emit bits, at most l + 1 each, and
+  every frontier node heads a subtree of its own with a block not yet
+  included, so 1 + N_P * (l + 1) bits bound it. The term is charged to the
+  first accepted move of a packet that is not open at it, and a packet that
+  is open at a block holds a contribution or an earlier move, so it is not
+  empty.
+* A header of N data bits has at most floor(N / 8) bytes 0xFF, each holding
+  eight data bits, and each adds one stuffed bit or the closing 0x00, so it
+  takes at most ceil(9 N / 64) + 1 bytes, and at least ceil(N / 8). With the
+  old header of h bytes and N <= 8 h bits, the new one of at most N + D bits
+  takes at most h + ceil(h / 8) + ceil(9 D / 64) + 1 bytes. The sum of
+  ceil(9 * d_k / 64) over the moves is at least ceil(9 D / 64), and F_k adds
+  ceil(H / 8) + 1 >= ceil(h / 8) + 1 once a packet.
+
+The bound is formed by the fill step 1 sweep one block a clock, from the
+block's record (committed passes and bytes, Lblock, zero bit-planes), its
+upper slot (p_k and the header terms of that contribution), the window up to
+q_k read four entries a clock, the precinct band's tree depth and block
+count from the tables of the canonical walk, a packet flag for open and for
+a move taken, and the largest header byte count H that the tally keeps for
+the upper slot's sweep.
 
 2. Commit
 =========
@@ -267,9 +345,14 @@ layer l - 1 if that is later. A record replaces that point. Its
 latter, that pass is cut there, and the rest of it goes with the block's
 next contribution in the same codeword segment.
 
-The records of a tile are held in a memory of 4,096 entries. A layer stops
-its fill steps when the marks it has made could overflow the entries left,
-so a record is never lost.
+The records of a tile are held in a memory of 4,096 entries. Fill step 1
+accepts a move only while the records of the earlier layers and its moves
+leave sixteen entries, and fill step 2, which moves at most sixteen blocks,
+runs only when sixteen are left (encoder specification, section 10.3), so a
+record is never lost. The preparation pass clears every block's fill mark
+at the start of a layer. A move of fill step 2 marks the block, and a move
+of fill step 1 marks the first round that moved it, which gives a record
+only when that round's exact check fitted.
 
 3. Ports
 ========
@@ -345,8 +428,18 @@ The state of the parts of the stage in this build is listed below.
      - State
    * - Bisection, effective budgets, ``BUDGET_IMPOSSIBLE``
      - Built, equal to the reference model on every budgeted T2 test
-   * - Both fill steps and the commit sweep after them
-     - Built, equal to the reference model on every budgeted T2 test
+   * - Canonical walk (stage a)
+     - Built: every sweep but the commit sweep walks the canonical order
+       from counters over the precinct grids, and a packet costs its blocks
+       twice (marking and code walk) and about a dozen clocks. The commit
+       sweep walks the job's order through ``hd_t2_iter`` for the order of
+       the fill records
+   * - Bounded fill steps (stage b)
+     - Built: fill step 1 is one full sweep a round with the byte bound,
+       coded at the round's choices as its exact check, up to eight rounds,
+       with the fall-back cover point;
+       fill step 2 makes at most two cut trials and sixteen whole-pass
+       trials a layer, each a one-packet trial
    * - Pass cache, block state with three slots, windows
      - Built
    * - Header terms of a contribution of several segments
@@ -354,9 +447,14 @@ The state of the parts of the stage in this build is listed below.
        contribution costs a clock for every four of its passes
    * - Fill trials
      - One packet each, with the search kept from one trial to the next.
-       A search still walks the packets between two tried blocks one
-       precinct at a time, so a fill trial costs the walk of those packets
-       and two runs of one packet through the coder
+       A search still walks the packets between two tried blocks, marking
+       their blocks without the coder, so a trial costs the walk of those
+       packets and two runs of one packet through the coder
+   * - One block a clock into the coder
+     - Not built. The coder needs every inclusion mark of a packet before
+       its first code beat, so a packet is walked twice; the band set-up of
+       the next packet is not yet overlapped with the code walk of the one
+       before
    * - Timing at 64 MHz, slow corner
      - Met before placement with 0.481 ns of setup slack (219,855 cells),
        on a path from a slot macro through the source's operation handshake
@@ -399,9 +497,33 @@ tests are listed below.
      - All five progressions with SOP and EPH
    * - ``t2_budget_pair_s32``
      - Close budget pair with SOP and EPH, 18 packets
+   * - ``t2_fill_empty_packet_s58``
+     - A packet empty at the bisection result opened by fill step 1
+       (design review U1)
+   * - ``t2_fill_first_inclusion_s59``, ``t2_fill_late_inclusion_s60``,
+       ``t2_fill_late_inclusion_direct_s61``
+     - First inclusions by fill step 1 at layer 0 and after ten empty
+       layers (U1)
+   * - ``t2_fill_small_passes_s62``
+     - Small passes of the first block before a large cuttable pass, with a
+       3,000-byte budget (U3)
+   * - ``t2_impossible_layers_s63``
+     - A 1 x 6 tile of three 1-bit components with two impossible layers,
+       the shape of ``constrained_s10``
+   * - ``t2_budget_parts_lrcp_s64`` to ``t2_budget_parts_cprl_s68``
+     - Tile-part bins of every progression (U4)
+   * - ``t2_budget_rpcl_levels_s69``
+     - RPCL with five levels and one tight layer
+   * - ``t2_budget_layers16_s71`` (regress list)
+     - Sixteen budgeted layers
 
 Tests from ``t2_budget_fill_s18`` on also check the 97% rule where the
-encoder specification, section 10.1, requires it. Every test above passes.
+encoder specification, section 10.1, requires it, and print the case of
+the table for a layer below it. The model checks each fill step 1 bound
+against an exact dry run of the same moves. Every test above passed
+against the model when the rate stage was built. ``t2_budget_layers16_s71`` is
+in the folder's regress list, because the model takes many CPU minutes on
+its sixteen layers.
 No budgeted test yet has more than 8,192 passes in a tile, so the streamed
 windows are run only without budgets (``t2_full_tile_s13``). A bound assertion checks
 that the real run of ``hd_t2`` produces the tile-part sizes of the final
@@ -409,4 +531,18 @@ dry run. The checker also asserts the port handshakes, that fill records
 come before the allocation, that the search interval stays ordered, that
 thresholds never rise from one layer to the next, that the three slots
 always have three roles, and that a sweep starts only after the one before
-it.
+it. The cover point ``c_fill1_fallback`` counts fill step 1 rounds whose
+exact check failed, which a correct bound never gives.
+
+The bound checker ``hd_rate_perf_chk``, in its own checker file and
+bound beside ``hd_rate_chk``, counts each tile's clocks from the job to the
+completion by step and prints one line a tile, which ``make perf`` collects::
+
+  PERF rate tile=N clocks=C load=.. prepare=.. base=.. bisection=..
+    fill1=.. exact_check=.. fill2=.. fill2_trials=.. commit=.. sweeps=..
+    fallbacks=.. impossible=..
+
+``load`` holds the clocks outside the layer sequence (loading, layout,
+tile-parts, records and the offer). Fill step 1's exact check is the code
+walk of its own sweep, so its clocks count in ``fill1`` and
+``exact_check`` stays 0.

@@ -49,5 +49,5 @@ bind hd_rate hd_rate_perf_chk u_perf_chk (
     .step      (u_ctrl.step),
     .sweep_go  (sweep_go),
     .impossible(impossible),
-    .fallback  (1'b0)
+    .fallback  (fallback)
 );

@@ -20,6 +20,11 @@ module hd_rate_perf_chk
     input logic          fallback
 );
 
+  // fill step 1's exact check failed and the layer fell back to the
+  // bisection choices, which a correct byte bound never lets happen
+  c_fill1_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) fallback);
+
   // clocks from the job to the completion, and by step
   longint unsigned tiles;
   longint unsigned total;

@@ -207,6 +207,7 @@ module hd_rate
   logic         [       4:0] walk_packet_layer;
   logic         [PART_W-1:0] walk_packet_bin;
   logic         [      15:0] walk_packet;
+  logic         [ BLOCK_W:0] walk_blocks;
 
   hd_rate_walk u_walk (
       .clk         (clk),
@@ -228,7 +229,8 @@ module hd_rate
       .walk        (walk_bus),
       .packet_layer(walk_packet_layer),
       .packet_bin  (walk_packet_bin),
-      .packet      (walk_packet)
+      .packet      (walk_packet),
+      .packet_blocks(walk_blocks)
   );
 
   hd_rate_sweep_e                      sweep;
@@ -243,6 +245,7 @@ module hd_rate
   logic           [ BLOCK_W-1:0]       fill_block;
   logic           [   LEN_W-1:0]       fill_start;
   logic           [   LEN_W-1:0]       fill_room;
+  logic           [   LEN_W-1:0]       fill_rest;
   logic                                fill_term;
   logic                                fill_mark;
   logic           [ BLOCK_W-1:0]       fill_mark_block;
@@ -269,6 +272,21 @@ module hd_rate
   logic                                stream_abort;
   logic                                stream_beat_ready;
   logic                                stream_beat_valid;
+  logic           [        31:0]       last_total;
+  logic           [        31:0]       effective;
+  logic           [        31:0]       kept_header_max;
+  logic           [   BLOCK_W:0]       records_free;
+  logic           [        31:0]       fill_gap;
+  logic                                cut_valid;
+  logic           [   BLOCK_W:0]       cut_ordinal;
+  logic                                last_layer;
+  logic           [ ROUND_W-1:0]       fill_round;
+  logic           [   ROUND_W:0]       kept_rounds;
+  logic                                round_moved;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                fallback;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hd_rate_source u_source (
       .clk               (clk),
@@ -290,11 +308,24 @@ module hd_rate
       .run               (walk_run),
       .nonempty          (packet_nonempty),
       .busy              (source_busy),
+      .last_total        (last_total),
+      .effective         (effective),
+      .header_max        (kept_header_max),
+      .records_free      (records_free),
+      .walk_blocks       (walk_blocks),
+      .gap               (fill_gap),
+      .cut_valid         (cut_valid),
+      .cut_ordinal       (cut_ordinal),
+      .last_layer        (last_layer),
+      .round             (fill_round),
+      .kept_rounds       (kept_rounds),
+      .round_moved       (round_moved),
       .fill_found        (fill_found),
       .fill_ordinal      (fill_ordinal),
       .fill_block        (fill_block),
       .fill_start        (fill_start),
       .fill_room         (fill_room),
+      .fill_rest         (fill_rest),
       .fill_term         (fill_term),
       .fill_mark         (fill_mark),
       .fill_mark_block   (fill_mark_block),
@@ -393,7 +424,8 @@ module hd_rate
       .packets       (sweep_packets),
       .parts         (sweep_parts),
       .committed_bins(committed_bins),
-      .bin_bytes     (bin_bytes)
+      .bin_bytes     (bin_bytes),
+      .kept_header_max(kept_header_max)
   );
 
   // ---------------------------------------------------------------------------
@@ -416,7 +448,6 @@ module hd_rate
   logic [     LEN_W-1:0]               byte_offset;
   logic                                byte_valid;
   logic [           7:0]               byte_value;
-  logic [     BLOCK_W:0]               records_free;
 
   hd_rate_ctrl u_ctrl (
       .clk            (clk),
@@ -460,6 +491,7 @@ module hd_rate
       .fill_block     (fill_block),
       .fill_start     (fill_start),
       .fill_room      (fill_room),
+      .fill_rest      (fill_rest),
       .fill_term      (fill_term),
       .byte_req       (byte_req),
       .byte_block     (byte_block),
@@ -468,11 +500,21 @@ module hd_rate
       .byte_value     (byte_value),
       .records_free   (records_free),
       .fill_mark      (fill_mark),
-      .fill_mark_block(fill_mark_block)
+      .fill_mark_block(fill_mark_block),
+      .last_total     (last_total),
+      .effective      (effective),
+      .gap            (fill_gap),
+      .cut_valid      (cut_valid),
+      .cut_ordinal    (cut_ordinal),
+      .last_layer     (last_layer),
+      .round          (fill_round),
+      .kept_rounds    (kept_rounds),
+      .round_moved    (round_moved),
+      .fallback       (fallback)
   );
 
   assign walk_tile  = state == ST_LAYOUT && !walk_busy && !walk_started;
-  assign one_packet = sweep inside {SWEEP_FILL_HULL, SWEEP_FILL_WHOLE, SWEEP_FILL_CUT};
+  assign one_packet = sweep inside {SWEEP_FILL_FIND, SWEEP_FILL_WHOLE, SWEEP_FILL_CUT};
   assign resume     = one_packet && parked && fill_from >= packet_base;
   assign walk_go    = sweep_go || walk_tile;
 

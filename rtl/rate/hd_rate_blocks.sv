@@ -21,6 +21,8 @@ module hd_rate_blocks
     output logic              [       1:0] sel_band,
     input  hd_band_grid_t                  band,
            hd_t2_walk_if.iter              walk,
+    // blocks of the precinct, once set up
+    output logic              [ BLOCK_W:0] count,
     output logic                           done
 );
 
@@ -105,6 +107,7 @@ module hd_rate_blocks
       s2_kbase <= '0;
       s2_bw    <= '0;
       bands    <= '0;
+      count    <= '0;
     end else begin
       // one band enters the pipeline a clock
       if (setup) begin
@@ -140,7 +143,11 @@ module hd_rate_blocks
       // stage 3: the band's set-up
       if (setup) begin
         for (int b = 0; b < 3; b++) bands[b].empty <= 1'b1;
+        count <= '0;
       end else if (s2_valid) begin
+        if (!s2_empty) begin
+          count <= count + (BLOCK_W + 1)'(32'(s2_width) * 32'(s2_height));
+        end
         bands[s2_band].empty     <= s2_empty;
         bands[s2_band].width     <= s2_width;
         bands[s2_band].height    <= s2_height;

@@ -44,7 +44,10 @@ module hd_rate_ctrl
     output logic           [           1:0]               role_trial,
     input  logic                                          sweep_done,
     input  logic           [          31:0]               sweep_bytes,
+    // the totals without stuffing are no longer compared
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [          31:0]               sweep_unstuffed,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [          15:0]               sweep_packets,
     input  logic           [           4:0]               sweep_parts,
     input  logic                                          fill_found,
@@ -52,7 +55,11 @@ module hd_rate_ctrl
     input  logic           [   BLOCK_W-1:0]               fill_block,
     input  logic           [     LEN_W-1:0]               fill_start,
     input  logic           [     LEN_W-1:0]               fill_room,
+    input  logic           [     LEN_W-1:0]               fill_rest,
+    // the segment bit of the next pass decides in the source
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                          fill_term,
+    /* verilator lint_on UNUSEDSIGNAL */
     // code byte at the end of a cut
     output logic                                          byte_req,
     output logic           [   BLOCK_W-1:0]               byte_block,
@@ -62,7 +69,19 @@ module hd_rate_ctrl
     // block moved by a fill step, while its record has room
     input  logic           [     BLOCK_W:0]               records_free,
     output logic                                          fill_mark,
-    output logic           [   BLOCK_W-1:0]               fill_mark_block
+    output logic           [   BLOCK_W-1:0]               fill_mark_block,
+    // fill steps: last exact total, effective budget, the gap of step 2,
+    // its cut block, the tile's last layer, step 1 kept, step 1 fell back
+    output logic           [          31:0]               last_total,
+    output logic           [          31:0]               effective,
+    output logic           [          31:0]               gap,
+    output logic                                          cut_valid,
+    output logic           [     BLOCK_W:0]               cut_ordinal,
+    output logic                                          last_layer,
+    output logic           [     ROUND_W-1:0]             round,
+    output logic           [       ROUND_W:0]             kept_rounds,
+    input  logic                                          round_moved,
+    output logic                                          fallback
 );
 
   localparam logic [31:0] PART_MARKER_BYTES = 32'd14;
@@ -77,9 +96,9 @@ module hd_rate_ctrl
     ST_BASE_CHECK,
     ST_SEARCH,
     ST_HULL,
+    ST_FILL2,
+    ST_FIND,
     ST_WHOLE,
-    ST_CUT_MID,
-    ST_CUT_SEARCH,
     ST_CUT_BYTE,
     ST_CUT_WAIT,
     ST_CUT_TRY,
@@ -95,24 +114,21 @@ module hd_rate_ctrl
   logic   [THRESH_W-1:0] previous;
   logic   [        31:0] committed_bytes;
   logic   [        31:0] base_total;
-  logic   [        31:0] effective;
   logic   [        31:0] empty_bytes;
   logic   [        31:0] empty_step;
   logic   [         4:0] scan_k;
-  logic   [   LEN_W-1:0] count_lo;
-  logic   [   LEN_W-1:0] count_hi;
   logic   [   LEN_W-1:0] count;
   logic                  byte_asked;
-  logic   [   BLOCK_W:0] marks;
-  logic                  marks_full;
+  logic   [         4:0] candidates;
+  logic   [   LEN_W-1:0] cut_rest;
+  logic                  walk_cut;
+  logic   [   BLOCK_W:0] walk_next;
+  logic                  walk_more;
 
-  // A layer marks a block at most once a trial, so counting marks keeps the
-  // records of the commit sweep within their memory.
-  assign marks_full = marks >= records_free;
+  // the walk goes on after a cut that kept nothing, while it has trials left
+  assign walk_more = !walk_cut || candidates < 5'd16;
   logic [31:0] trial_total;
-  logic [31:0] trial_unstuffed;
   logic        fits;
-  logic        fits_unstuffed;
 
   assign busy = state != ST_IDLE;
 
@@ -127,7 +143,7 @@ module hd_rate_ctrl
       ST_BASE, ST_EFFECTIVE, ST_BASE_CHECK: step = STEP_BASE;
       ST_SEARCH: step = STEP_SEARCH;
       ST_HULL: step = STEP_FILL1;
-      ST_WHOLE, ST_CUT_MID, ST_CUT_SEARCH, ST_CUT_BYTE, ST_CUT_WAIT, ST_CUT_TRY: step = STEP_FILL2;
+      ST_FILL2, ST_FIND, ST_WHOLE, ST_CUT_BYTE, ST_CUT_WAIT, ST_CUT_TRY: step = STEP_FILL2;
       ST_COMMIT: step = STEP_COMMIT;
       default: step = STEP_IDLE;
     endcase
@@ -143,9 +159,7 @@ module hd_rate_ctrl
   // A sweep reports the packet bytes of the layer in hand and the tile-parts
   // opened through it.
   assign trial_total = committed_bytes + sweep_bytes + PART_MARKER_BYTES * 32'(sweep_parts);
-  assign trial_unstuffed = committed_bytes + sweep_unstuffed + PART_MARKER_BYTES * 32'(sweep_parts);
   assign fits = trial_total <= effective;
-  assign fits_unstuffed = trial_unstuffed <= effective;
   assign sweep_threshold = (sweep == SWEEP_THRESHOLD) ? THRESH_W'(({1'b0, lo} + {1'b0, hi}) >> 1) :
                                                         hi;
   assign empty_step      = 32'(sweep_packets) * (32'd1 + (sop ? 32'd6 : 32'd0) +
@@ -187,10 +201,8 @@ module hd_rate_ctrl
 
   logic [BLOCK_W-1:0] cut_block;
   logic [  LEN_W-1:0] cut_start;
-  logic               last_layer;
-
   assign last_layer = 5'(layer) + 1'b1 == layers;
-  assign sweep_go    = (state inside {ST_BASE, ST_SEARCH, ST_HULL, ST_WHOLE, ST_CUT_SEARCH,
+  assign sweep_go    = (state inside {ST_BASE, ST_SEARCH, ST_HULL, ST_FIND, ST_WHOLE,
                                       ST_CUT_TRY, ST_COMMIT}) && !running && !sweep_done &&
                        !keep_trial && !lower_trial && !fill_mark;
   assign byte_req = state == ST_CUT_WAIT && !byte_asked;
@@ -218,16 +230,23 @@ module hd_rate_ctrl
       effective       <= '0;
       empty_bytes     <= '0;
       scan_k          <= '0;
-      count_lo        <= '0;
-      count_hi        <= '0;
       count           <= '0;
+      candidates      <= '0;
+      walk_cut        <= 1'b0;
+      walk_next       <= '0;
+      last_total      <= '0;
+      gap             <= '0;
+      cut_valid       <= 1'b0;
+      cut_ordinal     <= '0;
+      round           <= '0;
+      kept_rounds     <= '0;
+      fallback        <= 1'b0;
       impossible      <= 1'b0;
       threshold       <= '0;
       packet_total    <= '0;
       prepare         <= 1'b0;
       fill_mark       <= 1'b0;
       fill_mark_block <= '0;
-      marks           <= '0;
       keep_trial      <= 1'b0;
       lower_trial     <= 1'b0;
       base_kept       <= 1'b0;
@@ -237,8 +256,9 @@ module hd_rate_ctrl
       keep_trial  <= 1'b0;
       lower_trial <= 1'b0;
       base_kept   <= 1'b0;
+      fallback    <= 1'b0;
       if (fill_mark) begin
-        marks <= marks + 1'b1;
+        last_total <= trial_total;
       end
       if (sweep_go) begin
         running <= 1'b1;
@@ -264,9 +284,11 @@ module hd_rate_ctrl
           if (5'(layer) == layers || layers == '0) begin
             state <= ST_FINISH;
           end else begin
-            prepare <= 1'b1;
-            marks   <= '0;
-            state   <= ST_PREPARE;
+            prepare     <= 1'b1;
+            round       <= '0;
+            kept_rounds <= '0;
+            cut_valid  <= 1'b0;
+            state      <= ST_PREPARE;
           end
         end
 
@@ -296,6 +318,7 @@ module hd_rate_ctrl
           if (running && sweep_done) begin
             base_kept   <= 1'b1;
             base_total  <= trial_total;
+            last_total  <= trial_total;
             effective   <= budgeted[layer] ? budget[layer] : '1;
             empty_bytes <= '0;
             scan_k      <= 5'(layer) + 1'b1;
@@ -345,6 +368,7 @@ module hd_rate_ctrl
             if (fits) begin
               hi <= sweep_threshold;
               keep_trial <= 1'b1;
+              last_total <= trial_total;
             end else begin
               lo <= sweep_threshold;
               lower_trial <= 1'b1;
@@ -361,82 +385,76 @@ module hd_rate_ctrl
         end
 
         // -------------------------------------------------------------------
-        // Fill step 1: next hull points in packet order
+        // Fill step 1: one marking sweep with the byte bounds, coded at the
+        // step's choices, so its total is the step's exact check
         // -------------------------------------------------------------------
 
+        // Another round follows a kept round while fewer than eight have
+        // run and the gap is more than a 32nd of the effective budget.
         ST_HULL: begin
           if (running && sweep_done) begin
-            if (!fill_found || marks_full) begin
+            state <= ST_FILL2;
+            if (round_moved && fits) begin
+              keep_trial  <= 1'b1;
+              kept_rounds <= kept_rounds + 1'b1;
+              last_total  <= trial_total;
+              if (round != '1 && effective - trial_total > (effective >> 5)) begin
+                round <= round + 1'b1;
+                state <= ST_HULL;
+              end
+            end else if (round_moved) begin
+              // a correct bound never gets here: the round's start holds
+              fallback <= 1'b1;
+            end
+          end
+        end
+
+        // -------------------------------------------------------------------
+        // Fill step 2: a cut of the first next pass that covers the gap, or
+        // up to sixteen whole passes
+        // -------------------------------------------------------------------
+
+        ST_FILL2: begin
+          gap        <= effective - last_total;
+          cut_valid  <= 1'b0;
+          walk_cut   <= 1'b0;
+          walk_next  <= '0;
+          candidates <= '0;
+          fill_from  <= '0;
+          if (effective == last_total || records_free < (BLOCK_W + 1)'(16)) begin
+            sweep  <= SWEEP_BASE;
+            commit <= 1'b1;
+            state  <= ST_COMMIT;
+          end else begin
+            sweep <= SWEEP_FILL_FIND;
+            state <= ST_FIND;
+          end
+        end
+
+        // trial 1: the cut block's whole next pass
+        ST_FIND: begin
+          if (running && sweep_done) begin
+            if (!fill_found) begin
               sweep     <= SWEEP_FILL_WHOLE;
               fill_from <= '0;
               state     <= ST_WHOLE;
-            end else begin
-              if (fits) begin
-                fill_mark       <= 1'b1;
-                fill_mark_block <= fill_block;
-              end
-              fill_from <= fill_ordinal + 1'b1;
-            end
-          end
-        end
-
-        // -------------------------------------------------------------------
-        // Fill step 2: whole passes, then a cut
-        // -------------------------------------------------------------------
-
-        // A block takes whole passes while they fit, and the first that does
-        // not is cut. A cut of a segment-ending pass is kept for the tile's
-        // last layer.
-        ST_WHOLE: begin
-          if (running && sweep_done) begin
-            if (!fill_found || marks_full) begin
-              sweep  <= SWEEP_BASE;
-              commit <= 1'b1;
-              state  <= ST_COMMIT;
             end else if (fits) begin
               fill_mark       <= 1'b1;
               fill_mark_block <= fill_block;
-              fill_from       <= fill_ordinal;
-            end else if ((fill_term && !last_layer) || fill_room <= LEN_W'(1)) begin
-              fill_from <= fill_ordinal + 1'b1;
+              sweep           <= SWEEP_BASE;
+              commit          <= 1'b1;
+              state           <= ST_COMMIT;
             end else begin
-              fill_from <= fill_ordinal;
-              cut_block <= fill_block;
-              cut_start <= fill_start;
-              sweep     <= SWEEP_FILL_CUT;
-              if (fits_unstuffed) begin
-                count <= fill_room - 1'b1;
-                state <= ST_CUT_BYTE;
-              end else begin
-                count_lo <= '0;
-                count_hi <= fill_room - 1'b1;
-                state    <= ST_CUT_MID;
-              end
+              cut_valid   <= 1'b1;
+              cut_ordinal <= fill_ordinal;
+              cut_block   <= fill_block;
+              cut_start   <= fill_start;
+              cut_rest    <= fill_rest;
+              fill_from   <= fill_ordinal;
+              count       <= (trial_total - effective >= 32'(fill_room)) ? '0 :
+                             fill_room - LEN_W'(trial_total - effective);
+              state       <= ST_CUT_BYTE;
             end
-          end
-        end
-
-        // The unstuffed total grows with every byte, so the count is bisected
-        // on it, and then steps down until the exact total fits and the last
-        // byte is not 0xFF.
-        ST_CUT_MID: begin
-          if (count_lo >= count_hi) begin
-            count <= count_lo;
-            state <= ST_CUT_BYTE;
-          end else begin
-            cut_count <= LEN_W'((25'(count_lo) + 25'(count_hi) + 25'd1) >> 1);
-            state     <= ST_CUT_SEARCH;
-          end
-        end
-
-        ST_CUT_SEARCH: begin
-          if (running && sweep_done) begin
-            if (fits_unstuffed) begin
-              count_lo <= cut_count;
-            end else begin
-              count_hi <= cut_count - 1'b1;
-            end
-            state <= ST_CUT_MID;
           end
         end
 
@@ -444,40 +462,96 @@ module hd_rate_ctrl
           byte_asked <= 1'b0;
           if (count == '0) begin
             sweep     <= SWEEP_FILL_WHOLE;
-            fill_from <= fill_from + 1'b1;
-            state     <= ST_WHOLE;
+            fill_from <= walk_next;
+            state     <= walk_more ? ST_WHOLE : ST_COMMIT;
+            if (!walk_more) begin
+              sweep  <= SWEEP_BASE;
+              commit <= 1'b1;
+            end
           end else begin
             state <= ST_CUT_WAIT;
           end
         end
 
-        // code byte at the end of the count
+        // code byte at the end of the count, one byte less before 0xFF
         ST_CUT_WAIT: begin
           if (byte_req) begin
             byte_asked <= 1'b1;
           end
           if (byte_valid) begin
-            if (byte_value == 8'hFF) begin
-              count <= count - 1'b1;
-              state <= ST_CUT_BYTE;
+            cut_count <= (byte_value == 8'hFF) ? count - 1'b1 : count;
+            // a cut ends past the rest of a pass that an earlier layer cut
+            if (((byte_value == 8'hFF) ? count - 1'b1 : count) <= cut_rest) begin
+              sweep     <= SWEEP_FILL_WHOLE;
+              fill_from <= walk_next;
+              state     <= walk_more ? ST_WHOLE : ST_COMMIT;
+              if (!walk_more) begin
+                sweep  <= SWEEP_BASE;
+                commit <= 1'b1;
+              end
             end else begin
-              cut_count <= count;
-              state     <= ST_CUT_TRY;
+              sweep <= SWEEP_FILL_CUT;
+              state <= ST_CUT_TRY;
             end
           end
         end
 
+        // trial 2: the cut count
         ST_CUT_TRY: begin
           if (running && sweep_done) begin
             if (fits) begin
               fill_mark       <= 1'b1;
               fill_mark_block <= cut_block;
-              sweep           <= SWEEP_FILL_WHOLE;
-              fill_from       <= fill_from + 1'b1;
-              state           <= ST_WHOLE;
+              sweep           <= SWEEP_BASE;
+              commit          <= 1'b1;
+              state           <= ST_COMMIT;
             end else begin
-              count <= count - 1'b1;
-              state <= ST_CUT_BYTE;
+              // a cut of the walk counts its second trial
+              sweep      <= SWEEP_FILL_WHOLE;
+              fill_from  <= walk_next;
+              state      <= ST_WHOLE;
+              if (walk_cut) begin
+                candidates <= candidates + 1'b1;
+                if (candidates == 5'd15) begin
+                  sweep  <= SWEEP_BASE;
+                  commit <= 1'b1;
+                  state  <= ST_COMMIT;
+                end
+              end
+            end
+          end
+        end
+
+        // whole next passes in canonical order while they fit, a kept block
+        // tried again before the walk moves on, sixteen trials at most
+        ST_WHOLE: begin
+          if (running && sweep_done) begin
+            if (!fill_found || candidates == 5'd15) begin
+              sweep  <= SWEEP_BASE;
+              commit <= 1'b1;
+              state  <= ST_COMMIT;
+            end
+            if (fill_found) begin
+              candidates <= candidates + 1'b1;
+              if (fits) begin
+                fill_mark       <= 1'b1;
+                fill_mark_block <= fill_block;
+                gap             <= effective - trial_total;
+                fill_from       <= fill_ordinal;
+              end else if (32'(fill_room) > gap && candidates != 5'd15) begin
+                // too long to fit whole, so this was trial 1 of a cut
+                walk_cut  <= 1'b1;
+                walk_next <= fill_ordinal + 1'b1;
+                cut_block <= fill_block;
+                cut_start <= fill_start;
+                cut_rest  <= fill_rest;
+                fill_from <= fill_ordinal;
+                count     <= (trial_total - effective >= 32'(fill_room)) ? '0 :
+                             fill_room - LEN_W'(trial_total - effective);
+                state     <= ST_CUT_BYTE;
+              end else begin
+                fill_from <= fill_ordinal + 1'b1;
+              end
             end
           end
         end

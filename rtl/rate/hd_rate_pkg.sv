@@ -45,14 +45,28 @@ package hd_rate_pkg;
   } hd_rate_scan_e;
 
   // Contributions of one sweep
+  // SWEEP_FILL_HULL is fill step 1's marking sweep, coded at the step's
+  // choices, so it is also the step's exact check. SWEEP_FILL_FIND searches
+  // the cut block of fill step 2 and tries its whole next pass,
+  // SWEEP_FILL_CUT tries the cut count, SWEEP_FILL_WHOLE searches and tries
+  // the next whole-pass candidate.
   typedef enum logic [2:0] {
     SWEEP_BASE,
     SWEEP_THRESHOLD,
     SWEEP_FILL_HULL,
     SWEEP_FILL_WHOLE,
     SWEEP_FILL_CUT,
-    SWEEP_ALL
+    SWEEP_ALL,
+    SWEEP_FILL_FIND
   } hd_rate_sweep_e;
+
+  // Fill marks, cleared at each layer's start: a move of fill step 2, or the
+  // first round of fill step 1 that moved the block, which holds only when
+  // that round's exact check fitted
+  localparam int unsigned FILLED_W = 5;
+  localparam int unsigned ROUND_W = 3;
+  localparam logic [FILLED_W-1:0] FILLED_NONE = 5'b00000;
+  localparam logic [FILLED_W-1:0] FILLED_STEP2 = 5'b10000;
 
   // Runs of the walk. A fill trial changes one packet, so its walk marks the
   // blocks without the coder up to the packet of the block tried, then codes
@@ -63,6 +77,16 @@ package hd_rate_pkg;
     RUN_KEPT,
     RUN_TRIAL
   } hd_rate_run_e;
+
+  // Length of the pass-count code of a contribution of n passes, 0 for none
+  function automatic logic [4:0] pass_code_length(input logic [PASS_W-1:0] passes);
+    if (passes == '0) return 5'd0;
+    else if (passes == PASS_W'(1)) return 5'd1;
+    else if (passes == PASS_W'(2)) return 5'd2;
+    else if (passes <= PASS_W'(5)) return 5'd4;
+    else if (passes <= PASS_W'(36)) return 5'd9;
+    else return 5'd16;
+  endfunction
 
   // Step of the layer sequence, for the clock count of the bound checker
   typedef enum logic [2:0] {

@@ -20,7 +20,7 @@ module hd_rate_slots
     output hd_rate_slot_t                hi_slot,
     output hd_rate_slot_t                lo_slot,
     output hd_rate_slot_t                trial_slot,
-    output logic           [        4:0] filled,
+    output logic           [FILLED_W-1:0] filled,
     // block records from the loader
     input  logic                         info_valid,
     input  logic           [BLOCK_W-1:0] info_k,
@@ -41,7 +41,10 @@ module hd_rate_slots
     input  logic                         fill_mark,
     input  logic           [BLOCK_W-1:0] fill_mark_block,
     input  hd_rate_slot_t                fill_slot,
-    input  logic           [        3:0] layer
+    // block moved by fill step 1, whose move holds if the step's check fits
+    input  logic                         bound_mark,
+    input  logic           [BLOCK_W-1:0] bound_mark_block,
+    input  logic           [ROUND_W-1:0] bound_round
 );
 
   localparam int unsigned SLOTS = 3;
@@ -57,7 +60,7 @@ module hd_rate_slots
   hd_rate_slot_t  [  SLOTS-1:0] slot_rd_data;
   logic                         filled_wr_en;
   logic           [BLOCK_W-1:0] filled_wr_addr;
-  logic           [        4:0] filled_wr_data;
+  logic           [FILLED_W-1:0] filled_wr_data;
   logic           [  BLOCK_W:0] prep_k;
   logic                         prep_reading;
   logic                         prep_have;
@@ -102,9 +105,9 @@ module hd_rate_slots
     );
   end
 
-  // layer plus one of the block's last fill, cleared with the records
+  // fill mark of the layer in hand
   hd_ram_2p #(
-      .WIDTH(5),
+      .WIDTH(FILLED_W),
       .DEPTH(BLOCKS_MAX)
   ) u_filled (
       .clk    (clk),
@@ -117,9 +120,12 @@ module hd_rate_slots
       .wr_mask('1)
   );
 
-  assign filled_wr_en   = fill_mark || info_valid;
-  assign filled_wr_addr = fill_mark ? fill_mark_block : info_k;
-  assign filled_wr_data = fill_mark ? 5'(layer) + 5'd1 : '0;
+  // the preparation pass clears every block's mark for the new layer
+  assign filled_wr_en   = prep_have || fill_mark || bound_mark || info_valid;
+  assign filled_wr_addr = prep_have ? prep_have_k : fill_mark ? fill_mark_block :
+                          bound_mark ? bound_mark_block : info_k;
+  assign filled_wr_data = prep_have ? FILLED_NONE : fill_mark ? FILLED_STEP2 :
+                          bound_mark ? {2'b11, bound_round} : FILLED_NONE;
 
   assign hi_slot        = slot_rd_data[role_hi];
   assign lo_slot        = slot_rd_data[role_lo];

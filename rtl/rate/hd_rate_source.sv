@@ -28,12 +28,30 @@ module hd_rate_source
     input  hd_rate_run_e                                run,
     output logic                                        busy,
     output logic                                        nonempty,
+    // fill step 1: last exact total, effective budget, largest header of
+    // the last exact sweep, and the blocks of the packet in hand
+    input  logic                   [        31:0]       last_total,
+    input  logic                   [        31:0]       effective,
+    input  logic                   [        31:0]       header_max,
+    input  logic                   [   BLOCK_W:0]       records_free,
+    input  logic                   [   BLOCK_W:0]       walk_blocks,
+    // fill step 2: gap at its start, the cut block, the tile's last layer
+    input  logic                   [        31:0]       gap,
+    input  logic                                        cut_valid,
+    input  logic                   [   BLOCK_W:0]       cut_ordinal,
+    input  logic                                        last_layer,
+    // round of fill step 1 in hand, and the rounds whose check fitted
+    input  logic                   [ ROUND_W-1:0]       round,
+    input  logic                   [   ROUND_W:0]       kept_rounds,
+    output logic                                        round_moved,
     // block chosen by a fill sweep
     output logic                                        fill_found,
     output logic                   [   BLOCK_W:0]       fill_ordinal,
     output logic                   [ BLOCK_W-1:0]       fill_block,
     output logic                   [   LEN_W-1:0]       fill_start,
     output logic                   [   LEN_W-1:0]       fill_room,
+    // rest of a pass that an earlier layer cut, before the next pass
+    output logic                   [   LEN_W-1:0]       fill_rest,
     output logic                                        fill_term,
     // blocks moved by a fill step, and their records at the commit sweep
     input  logic                                        fill_mark,
@@ -95,7 +113,9 @@ module hd_rate_source
   hd_rate_slot_t                trial_slot;
   hd_rate_slot_t                mark_result;
   hd_rate_slot_t                fill_result;
-  logic           [        4:0] filled;
+  logic           [FILLED_W-1:0] filled;
+  logic                         bound_mark;
+  logic           [BLOCK_W-1:0] bound_mark_block;
   logic           [        4:0] sent_lblock;
   logic           [ PASS_W-1:0] lo_passes;
   logic           [ PASS_W-1:0] new_passes;
@@ -134,7 +154,9 @@ module hd_rate_source
       .fill_mark       (fill_mark),
       .fill_mark_block (fill_mark_block),
       .fill_slot       (fill_result),
-      .layer           (layer)
+      .bound_mark      (bound_mark),
+      .bound_mark_block(bound_mark_block),
+      .bound_round     (round)
   );
 
   assign lo_passes = lo_slot.passes;
@@ -196,6 +218,7 @@ module hd_rate_source
   logic          [       3:0][LEN_W-1:0] step_length;
   logic          [       3:0][      2:0] step_log2;
   logic                                  step_open_end;
+  logic          [       5:0]            step_logs;
 
   hd_rate_step u_step (
       .mode        (step_mode),
@@ -210,7 +233,8 @@ module hd_rate_source
       .finished    (step_finished),
       .closes      (step_closes),
       .close_length(step_length),
-      .close_log2  (step_log2)
+      .close_log2  (step_log2),
+      .logs        (step_logs)
   );
 
   // ---------------------------------------------------------------------------
@@ -223,7 +247,8 @@ module hd_rate_source
     PH_SPLIT,
     PH_MARK,
     PH_SEGMENTS,
-    PH_BEAT
+    PH_BEAT,
+    PH_BOUND
   } phase_e;
 
   logic                        cur_valid;
@@ -246,6 +271,18 @@ module hd_rate_source
   logic          [       31:0] body_sum;
   hd_rate_slot_t               result;
   logic                        mark_now;
+  // fill step 1
+  logic          [  BLOCK_W:0] cur_np;
+  logic          [        7:0] scan_logs;
+  logic                        cand;
+  logic          [       31:0] beta;
+  logic          [       31:0] beta_q;
+  logic          [       31:0] acc;
+  logic          [  BLOCK_W:0] moves;
+  logic          [  BLOCK_W:0] round_moves;
+  logic                        pk_moved;
+  logic                        fits_bound;
+  logic                        accept_now;
 
   // Every trial walk starts a new trial in the coder, so its node changes
   // never meet those of a rejected walk.
@@ -425,7 +462,7 @@ module hd_rate_source
       SWEEP_FILL_HULL: begin
         mark_mode   = SCAN_NEXT_HULL;
         mark_end    = rec.passes;
-        scan_needed = fill_turn && hi_slot.passes < rec.passes;
+        scan_needed = hi_slot.passes < rec.passes;
       end
       SWEEP_ALL: begin
         mark_mode   = SCAN_ALL;
@@ -434,14 +471,15 @@ module hd_rate_source
       end
       default: ;
     endcase
-    pass_needed = (sweep inside {SWEEP_FILL_WHOLE, SWEEP_FILL_CUT}) && fill_turn &&
+    pass_needed = (sweep inside {SWEEP_FILL_FIND, SWEEP_FILL_WHOLE, SWEEP_FILL_CUT}) && fill_turn &&
                   hi_slot.passes < rec.passes;
   end
 
   // Without a window to scan, a block is marked in the clock its slots arrive.
   assign mark_now = (phase == PH_MARK) || (phase == PH_START && !scan_needed && !pass_needed);
   // The block tried takes its new point in the trial run of its packet.
-  assign mark_result = cur_fill ? fill_result : (phase == PH_START) ? hi_slot : result;
+  assign mark_result = cur_fill ? fill_result : (phase == PH_START) ? hi_slot :
+                       (sweep == SWEEP_FILL_HULL && !accept_now) ? hi_slot : result;
 
   assign reader_start = cur_valid && phase == PH_START &&
                         ((cur_op == COP_MARK && (scan_needed || pass_needed)) ||
@@ -489,9 +527,120 @@ module hd_rate_source
   assign next_open = result.passes + 1'b1 - result.open_pass;
   assign next_width = segment_width(next_entry.length - result.open_byte, next_open);
 
+  // ---------------------------------------------------------------------------
+  // Fill step 2: the next pass from the block's end byte
+  // ---------------------------------------------------------------------------
+
+  logic [LEN_W-1:0] next_room;
+  logic             split_take;
+
+  assign next_room = next_entry.length - result.length;
+
+  // The cut block's next pass can be cut and covers the gap; a whole-pass
+  // candidate's next pass is no longer than the gap and is not the cut
+  // block's; the cut count goes to the block named.
+  always_comb begin
+    case (sweep)
+      SWEEP_FILL_FIND:  split_take = (!next_entry.term || last_layer) && 32'(next_room) >= gap;
+      // a next pass longer than the gap left is cut where it can be
+      SWEEP_FILL_WHOLE: split_take = (32'(next_room) <= gap || !next_entry.term || last_layer) &&
+                                     !(cut_valid && ordinal == cut_ordinal);
+      default:          split_take = 1'b1;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill step 1: byte bound of a move (encoder specification, 10.4.1)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [PASS_W-1:0]  count;
+    logic [PASS_W:0]    segs;
+    logic [4:0]         raise;
+    logic [2:0]         last_log2;
+  } own_terms_t;
+
+  // passes, segments, Lblock increase and floor(log2 p) of the open segment
+  function automatic own_terms_t own_terms(input hd_rate_slot_t slot, input logic [PASS_W-1:0] sent,
+                                           input logic [4:0] lblock);
+    own_terms_t         t;
+    logic [PASS_W-1:0]  open_n;
+    logic [WIDTH_W-1:0] width;
+    open_n      = slot.passes - slot.open_pass;
+    width       = slot.width;
+    if (open_n != '0 && segment_width(slot.length - slot.open_byte, open_n) > width) begin
+      width = segment_width(slot.length - slot.open_byte, open_n);
+    end
+    t.count     = slot.passes - sent;
+    t.segs      = (PASS_W + 1)'(slot.segments) + (PASS_W + 1)'(open_n != '0);
+    t.raise     = (5'(width) > lblock) ? 5'(width) - lblock : '0;
+    t.last_log2 = (open_n != '0) ? hd_t2_pkg::floor_log2(open_n) : '0;
+    return t;
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] cells_levels(input logic [CELL_W-1:0] cells);
+    logic [LEVEL_W-1:0] level;
+    level = '0;
+    for (int k = 0; k < int'(TREE_LEVELS); k++) begin
+      if ((CELL_W + 1)'(cells) > ((CELL_W + 1)'(1) << k)) level = LEVEL_W'(k + 1);
+    end
+    return level;
+  endfunction
+
+  own_terms_t         own_p;
+  own_terms_t         own_q;
+  logic signed [31:0] own_delta;
+  logic signed [31:0] bits_bound;
+  logic        [31:0] tree_levels;
+  logic        [31:0] header_room;
+  logic               first_inclusion;
+  logic               packet_closed;
+
+  always_comb begin
+    own_p = own_terms(hi_slot, rec.sent_passes, rec.lblock);
+    own_q = own_terms(result, rec.sent_passes, rec.lblock);
+    own_delta = 32'(pass_code_length(own_q.count)) - 32'(pass_code_length(own_p.count)) +
+                32'(own_p.count == '0) + 32'(own_q.raise) - 32'(own_p.raise) +
+                32'(own_q.segs) * (32'(rec.lblock) + 32'(own_q.raise)) -
+                32'(own_p.segs) * (32'(rec.lblock) + 32'(own_p.raise)) +
+                32'(scan_logs) + 32'(own_q.last_log2) - 32'(own_p.last_log2);
+    tree_levels = 32'((cells_levels(cur_width) > cells_levels(cur_height)) ?
+                      cells_levels(cur_width) : cells_levels(cur_height)) + 32'd1;
+    first_inclusion = rec.sent_passes == '0 && hi_slot.passes == '0;
+    packet_closed = !packet_nonempty && hi_slot.passes == rec.sent_passes;
+    bits_bound = own_delta;
+    if (first_inclusion) begin
+      bits_bound = bits_bound + 32'd4 * (tree_levels - 32'd1) + 32'(rec.zero_planes) + tree_levels;
+    end
+    if (packet_closed) begin
+      bits_bound = bits_bound + 32'd1 + 32'(cur_np) * (32'(layer) + 32'd1);
+    end
+    header_room = header_max - (sop ? 32'd6 : 32'd0) - (eph ? 32'd2 : 32'd0);
+    beta = 32'(result.length - hi_slot.length) + 32'((bits_bound * 9 + 63) >>> 6) +
+           (pk_moved ? 32'd0 : ((header_room + 32'd7) >> 3) + 32'd1);
+  end
+
+  // R plus the moves of the step, this one included, at most 4,080
+  assign fits_bound = (33'(last_total) + 33'(acc) + 33'(beta_q) <= 33'(effective)) &&
+                      (32'(moves) + 32'd17 <= 32'(records_free));
+  assign accept_now = sweep == SWEEP_FILL_HULL && cur_valid && cur_op == COP_MARK &&
+                      phase == PH_MARK && cand && fits_bound;
+  // a block keeps the first round of the layer that moved it
+  assign bound_mark = cur_done && accept_now && filled == FILLED_NONE;
+  assign round_moved = round_moves != '0;
+  assign bound_mark_block = cur_block;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       cur_valid       <= 1'b0;
+      cur_np          <= '0;
+      scan_logs       <= '0;
+      cand            <= 1'b0;
+      beta_q          <= '0;
+      acc             <= '0;
+      moves           <= '0;
+      round_moves     <= '0;
+      pk_moved        <= 1'b0;
       cur_run         <= RUN_FULL;
       cur_found       <= 1'b0;
       cur_fill        <= 1'b0;
@@ -519,6 +668,7 @@ module hd_rate_source
       fill_block      <= '0;
       fill_start      <= '0;
       fill_room       <= '0;
+      fill_rest       <= '0;
       fill_term       <= 1'b0;
       pend_length     <= '0;
       pend_log2       <= '0;
@@ -538,6 +688,12 @@ module hd_rate_source
         fill_found      <= 1'b0;
         packet_nonempty <= 1'b0;
         body_sum        <= '0;
+        acc             <= '0;
+        round_moves     <= '0;
+        pk_moved        <= 1'b0;
+      end
+      if (prepare) begin
+        moves <= '0;
       end
 
       if (cur_done) begin
@@ -551,8 +707,15 @@ module hd_rate_source
             packet_nonempty <= 1'b1;
           end
           body_sum <= body_sum + 32'(mark_result.length - rec.sent_bytes);
+          if (accept_now) begin
+            acc         <= acc + beta_q;
+            moves       <= moves + 1'b1;
+            round_moves <= round_moves + 1'b1;
+            pk_moved <= 1'b1;
+          end
         end
         if (cur_op == COP_CLOSE) begin
+          pk_moved        <= 1'b0;
           packet_nonempty <= 1'b0;
           body_sum        <= '0;
           // ordinal of the next packet's first block, for a later search
@@ -576,14 +739,17 @@ module hd_rate_source
         cur_height <= walk.height;
         cur_base   <= walk.base;
         cur_block  <= walk.block;
+        cur_np     <= walk_blocks;
         cur_x      <= walk.x;
         cur_y      <= walk.y;
       end else if (cur_valid) begin
         case (phase)
           PH_START: begin
             if (cur_op == COP_MARK) begin
-              running <= hi_slot;
-              result  <= hi_slot;
+              running   <= hi_slot;
+              result    <= hi_slot;
+              scan_logs <= '0;
+              cand      <= 1'b0;
               if (scan_needed) begin
                 phase <= PH_SCAN;
               end else if (pass_needed) begin
@@ -600,37 +766,45 @@ module hd_rate_source
 
           PH_SCAN: begin
             if (group_valid) begin
-              running <= step_next;
+              running   <= step_next;
+              scan_logs <= scan_logs + 8'(step_logs);
               if (step_accepted) begin
                 result <= step_point;
               end
               if (step_finished) begin
                 phase <= PH_MARK;
                 if (sweep == SWEEP_FILL_HULL && step_accepted) begin
-                  cur_found    <= 1'b1;
-                  fill_found   <= 1'b1;
-                  fill_ordinal <= ordinal;
-                  fill_block   <= cur_block;
+                  cand  <= 1'b1;
+                  phase <= PH_BOUND;
                 end
               end
             end
+          end
+
+          // the byte bound of fill step 1's move, registered for the decision
+          PH_BOUND: begin
+            beta_q <= beta;
+            phase  <= PH_MARK;
           end
 
           // A whole pass may close a segment. A cut never does, because the
           // rest of the pass goes with the block's next contribution.
           PH_SPLIT: begin
             if (group_valid) begin
-              phase         <= PH_MARK;
+              phase <= PH_MARK;
+            end
+            if (group_valid && split_take) begin
               cur_found     <= 1'b1;
               fill_found    <= 1'b1;
               fill_ordinal  <= ordinal;
               fill_block    <= cur_block;
-              fill_start    <= next_start;
-              fill_room     <= next_entry.length - next_start;
+              fill_start    <= result.length;
+              fill_room     <= next_room;
+              fill_rest     <= next_start - result.length;
               fill_term     <= next_entry.term;
               result.passes <= result.passes + 1'b1;
               if (sweep == SWEEP_FILL_CUT) begin
-                result.length <= next_start + cut_count;
+                result.length <= result.length + cut_count;
               end else begin
                 result.length <= next_entry.length;
                 if (next_entry.term) begin
@@ -709,7 +883,9 @@ module hd_rate_source
 
   // A block moved by a fill step in this layer gives its final point to
   // hd_t2 as the commit sweep marks it.
-  assign record_valid = cur_done && cur_op == COP_MARK && commit && filled == 5'(layer) + 5'd1;
+  assign record_valid = cur_done && cur_op == COP_MARK && commit &&
+                        (filled == FILLED_STEP2 ||
+                         (filled[4:3] == 2'b11 && (ROUND_W + 1)'(filled[2:0]) < kept_rounds));
   assign record_block = cur_block;
   assign record_passes = mark_result.passes;
   assign record_bytes = mark_result.length;

@@ -19,7 +19,9 @@ module hd_rate_step
     output logic                                    finished,
     output logic          [         3:0]            closes,
     output logic          [         3:0][LEN_W-1:0] close_length,
-    output logic          [         3:0][      2:0] close_log2
+    output logic          [         3:0][      2:0] close_log2,
+    // floor(log2 p) of the segments closed up to the point or the stop
+    output logic          [         5:0]            logs
 );
 
   hd_rate_entry_t [3:0]              entry;
@@ -118,6 +120,13 @@ module hd_rate_step
 
     next     = after[3];
     finished = stop[3] || !in_window[3] || (pass[3] + 1'b1 == window_end);
+
+    logs = closes[0] ? 6'(close_log2[0]) : '0;
+    for (int j = 1; j < 4; j++) begin
+      if (closes[j] && !stop[j-1]) begin
+        logs = logs + 6'(close_log2[j]);
+      end
+    end
   end
 
 endmodule

@@ -36,7 +36,9 @@ module hd_rate_tally
     output logic [         15:0]       packets,
     output logic [          4:0]       parts,
     output logic [PARTS_MAX-1:0]       committed_bins,
-    output logic [PARTS_MAX-1:0][31:0] bin_bytes
+    output logic [PARTS_MAX-1:0][31:0] bin_bytes,
+    // largest header bytes of a packet in the last kept full sweep
+    output logic [         31:0]       kept_header_max
 );
 
   localparam int unsigned BIN_W = $clog2(PARTS_MAX);
@@ -54,6 +56,8 @@ module hd_rate_tally
   logic [         31:0] kept_plain;
   logic [         31:0] next_bytes;
   logic [         31:0] next_plain;
+  logic [         31:0] header_max;
+  logic                 sweep_full;
 
   // ---------------------------------------------------------------------------
   // Body bytes waiting for their header
@@ -113,6 +117,9 @@ module hd_rate_tally
       bin_bytes      <= '0;
       kept_bytes     <= '0;
       kept_plain     <= '0;
+      header_max     <= '0;
+      kept_header_max <= '0;
+      sweep_full     <= 1'b0;
     end else begin
       if (tile_start) begin
         committed_bins <= '0;
@@ -123,6 +130,9 @@ module hd_rate_tally
       if (keep) begin
         kept_bytes <= bytes;
         kept_plain <= plain;
+        if (sweep_full) begin
+          kept_header_max <= header_max;
+        end
       end
 
       if (sweep_go) begin
@@ -132,6 +142,8 @@ module hd_rate_tally
         plain    <= one_packet ? kept_plain : '0;
         packets  <= '0;
         reported <= '0;
+        header_max <= '0;
+        sweep_full <= !one_packet;
         if (!one_packet) begin
           used_bins <= '0;
         end
@@ -147,6 +159,9 @@ module hd_rate_tally
           reported <= reported + 1'b1;
           bytes    <= next_bytes;
           plain    <= next_plain;
+          if (header_bytes > header_max) begin
+            header_max <= header_bytes;
+          end
           if (commit) begin
             bin_bytes[pending_bin] <= bin_bytes[pending_bin] + packet_bytes;
           end

@@ -33,7 +33,9 @@ module hd_rate_walk
     // packet in hand
     output logic              [       4:0] packet_layer,
     output logic              [PART_W-1:0] packet_bin,
-    output logic              [      15:0] packet
+    output logic              [      15:0] packet,
+    // blocks of the packet in hand
+    output logic              [ BLOCK_W:0] packet_blocks
 );
 
   typedef enum logic [3:0] {
@@ -221,6 +223,7 @@ module hd_rate_walk
       .sel_band   (sel_band),
       .band       (band),
       .walk       (inner),
+      .count      (packet_blocks),
       .done       (precinct_done)
   );
 
