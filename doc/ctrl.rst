@@ -17,7 +17,7 @@ It is split into the submodules listed below.
    * - ``hd_ctrl_regs``
      - APB slave, staging words, interrupt, work-area registers, counters
    * - ``hd_ctrl_queue``
-     - Descriptor RAM (``hd_ram_1p``, 1,024 x 32), submission order,
+     - Descriptor RAM (``hd_ram_2p``, 1,024 x 32), submission order,
        descriptor loader, status queue
    * - ``hd_ctrl_check``
      - Refusal rules, tile bounds, slot layout
@@ -47,9 +47,7 @@ their low four bits read as zero.
 =============
 
 The loader reads the descriptor at the head of the order FIFO from the RAM
-and decodes it into a job register. The RAM has one port, and a submit copy
-takes it in every clock in which it writes a word, so a load that meets a
-copy waits for the copy's 128 clocks. ``hd_ctrl_check`` then evaluates the rules
+and decodes it into a job register. ``hd_ctrl_check`` then evaluates the rules
 of the encoder specification. Rules are evaluated in the order of the steps
 below, but the reason that is kept is always the lowest failing code, which
 is the first broken rule of the specification's table.
