@@ -149,20 +149,18 @@ module hd_ctrl_queue
   logic [RAM_ADDR_W-1:0] ram_read_addr;
   logic [          31:0] ram_read_data;
 
-  // One port serves both sides. A submit copy writes whenever it has a word,
-  // and the loader reads in the clocks between.
-  hd_ram_1p #(
-      .WIDTH (32),
-      .DEPTH (RAM_DEPTH),
-      .MASKED(1'b0)
+  hd_ram_2p #(
+      .WIDTH(32),
+      .DEPTH(RAM_DEPTH)
   ) u_desc_ram (
-      .clk  (clk),
-      .en   (copy_write || ram_read),
-      .we   (copy_write),
-      .addr (copy_write ? {copy_index_q, copy_word} : ram_read_addr),
-      .wdata(copy_data),
-      .wmask('1),
-      .rdata(ram_read_data)
+      .clk    (clk),
+      .rd_en  (ram_read),
+      .rd_addr(ram_read_addr),
+      .rd_data(ram_read_data),
+      .wr_en  (copy_write),
+      .wr_addr({copy_index_q, copy_word}),
+      .wr_data(copy_data),
+      .wr_mask('1)
   );
 
   // ---------------------------------------------------------------------------
@@ -191,7 +189,7 @@ module hd_ctrl_queue
   assign start_front = (load_state == LOAD_IDLE) && !data_valid && !start_back && front_enable
       && order_valid && !front_valid;
   assign read_last = (read_word == WORD_W'(DESC_WORDS - 1));
-  assign ram_read = (load_state != LOAD_IDLE) && !copy_write;
+  assign ram_read = (load_state != LOAD_IDLE);
   assign ram_read_addr = {load_desc, read_word};
 
   always_ff @(posedge clk) begin

@@ -5,7 +5,6 @@ rtl/if/hd_apb_if.sv
 rtl/if/hd_job_if.sv
 rtl/if/hd_done_if.sv
 rtl/lib/hd_fifo.sv
-rtl/lib/hd_ram_1p.sv
 rtl/lib/hd_ram_2p.sv
 rtl/ctrl/hd_ctrl_mul.sv
 rtl/ctrl/hd_ctrl_nodes.sv
