@@ -599,11 +599,16 @@ module tb_t2;
   function automatic void place_blocks();
     byte unsigned    entries[$];
     longint unsigned at;
+    int              longest;
     mem.delete();
     layout = '0;
     layout.blocks = 13'(tile.blocks.size());
     layout.table_base = 32'h0010_0000 + 16 * rnd(0, 255);
-    layout.table_stride = 24'(16 + 16 * ((max_passes + 1) / 2));
+
+    // stride from the longest table, as a directed tile may pass max_passes
+    longest = max_passes;
+    foreach (tile.blocks[k]) if (tile.blocks[k].passes > longest) longest = tile.blocks[k].passes;
+    layout.table_stride = 24'(16 + 16 * ((longest + 1) / 2));
     layout.code_base = 32'h0040_0000 + 16 * rnd(0, 255);
     layout.code_stride = 24'h8000;
     foreach (tile.blocks[k]) begin
