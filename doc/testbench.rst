@@ -91,7 +91,8 @@ classes live in the package ``hd_tb_pkg``.
      - The directed, corner, random and performance tests
    * - ``hd_tb_recon97.py``
      - Double-precision ICT and 9/7 model with the deadzone quantizer at
-       the job's step sizes, and the decoder runs of irreversible images
+       the job's step sizes, the same inverse applied to the encoder's
+       indices, and the decoder runs of irreversible images
 
 3. Operation
 ============
@@ -226,9 +227,9 @@ Every job that completes with ``OK`` is checked further as follows.
      - ffmpeg and OpenJPEG both decode the image, and every sample of a
        tile that sends every pass equals the source
    * - Irreversible images
-     - Reversible components exact, and each 9/7 component's PSNR from
-       ffmpeg within 0.2 dB of the double-precision model's, over the tiles
-       that send every pass
+     - Reversible components exact, and each 9/7 component's PSNR from the
+       encoder's quantized indices within 0.2 dB of the double-precision
+       model's, over the tiles that send every pass
 
 When every tile of an image has completed with ``OK``, the tile outputs are
 concatenated in submission order and written under
@@ -257,24 +258,38 @@ the run's summary. An image that OpenJPEG decodes wrongly while ffmpeg
 decodes it exactly fails.
 
 ``hd_tb_recon97.py`` reads the source, the tile bounds, transforms, levels
-and step sizes of each tile, and computes the reconstruction of the 9/7
-components in double precision. It applies the ICT with the real-valued
-matrix and its exact inverse, the 9/7 lifting with whole-sample symmetric
+and step sizes of each tile, and the reference model's quantized indices of
+every 9/7 code block. They stand for the encoder's indices because the
+encoder's codestream must match the model's byte for byte, and a job that
+does not fails on that comparison.
+It computes two reconstructions of each 9/7 component in double precision.
+The double model applies T.800's forward ICT (the matrix of the encoder
+specification, section 2), the 9/7 lifting with whole-sample symmetric
 extension at absolute coordinates and the normalization of the encoder
-specification, the deadzone quantizer at each band's step, and midpoint
-reconstruction, which both decoders use. PSNR is taken per component
-against a peak of 2^B - 1. The 0.2 dB rule is judged on every 9/7
-component whose double-model error is above zero, whatever its sample count
-or error. A component that the double model reconstructs exactly has no PSNR
-to compare with and is printed as not judged. Tiles whose layers leave
-passes out are left out of the comparison, because the double model codes
-every pass, and an image with no other tile is not judged, which is printed.
-ROI images are judged on OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks.
-Every 9/7 component prints a ``RECON97`` line with both PSNR values, the
-double model's error, the difference and the margin to 0.2 dB, each image a
-line with its worst judged difference and its margin, and the run's summary
-prints the largest difference of a judged component, its margin to the
-0.2 dB limit, and the largest difference of a component not judged.
+specification, and the deadzone quantizer at each band's step. The encoder
+reconstruction takes the model's indices instead. Both are dequantized at
+the midpoint, to (|q| + 1/2) steps with the index's sign, and brought back
+by the same double-precision inverse 9/7 and T.800's inverse ICT. Their
+PSNR difference is therefore the error of the encoder's fixed-point forward
+path alone and not that of a decoder. PSNR is taken per component against a
+peak of 2^B - 1.
+
+The 0.2 dB rule is judged on every 9/7 component whose double-model error is
+above zero, whatever its sample count or error. A component that the double
+model reconstructs exactly has no PSNR to compare with and is printed as not
+judged. Tiles whose layers leave passes out are left out of the comparison,
+because the double model codes every pass, and an image with no other tile
+is not judged, which is printed. The codestream is also decoded by ffmpeg
+(by OpenJPEG on ROI images, because ffmpeg 7.1 misdecodes ROI blocks). Its
+reversible components must equal the source, and the PSNR of its 9/7
+components is printed beside the double model's as a figure only, because
+the decoders' own inverse transforms dominate at the finest steps. Every 9/7
+component prints a ``RECON97`` line with the encoder, double-model and
+decoder PSNR, the double model's error, the difference and the margin to
+0.2 dB. Each image prints a line with its worst judged difference and its
+margin. The run's summary prints the largest difference of a judged
+component with its margin, the largest difference of a component not
+judged, and the largest decoder difference.
 
 The protocol checks are listed below. Each one fails the test at once.
 

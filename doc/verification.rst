@@ -224,8 +224,8 @@ The testbenches that use the model are listed below.
        responses and response orders, on three builds
      - Codestream bytes and status against ``run_job``, layer budgets and
        the 97% fill, the 0xFF rule of packet data, reversible images
-       decoded by ffmpeg and OpenJPEG, 9/7 images against the
-       double-precision model of ``hd_tb_recon97.py``
+       decoded by ffmpeg and OpenJPEG, the encoder's 9/7 indices against
+       the double-precision model of ``hd_tb_recon97.py``
    * - Bit-plane coder (``dv/unit/bpc``)
      - One block through its dispatch record and block buffer, on three
        builds
@@ -370,8 +370,9 @@ to the following rules for each kind of tile.
        floor, because neither the requirements nor the specification give
        a figure for them
    * - Irreversible, sends every pass
-     - Reconstruction within 0.2 dB PSNR of the double-precision model, as
-       judged by ``hd_tb_recon97.py``
+     - Reconstruction of the encoder's indices within 0.2 dB PSNR of the
+       double-precision model, as judged by ``hd_tb_recon97.py``, and
+       the decoders' figure printed
    * - Irreversible, leaves passes out
      - Not judged, because the double model codes every pass
 
@@ -1133,6 +1134,15 @@ Q24 and the ICT constants in Q20, and the model follows it. The figures
 above were measured with the Q14 constants. ``lossy_accuracy`` and
 ``model_lossy_accuracy`` check the rule on the present arithmetic, on every
 component whose double-model error is above zero.
+
+At the finest steps the decoders' own inverse 9/7 and inverse ICT set the
+error, so a decoder's PSNR measures the decoder and not the encoder. The
+rule is therefore judged on the encoder's quantized indices, dequantized at
+the midpoint and brought back by the double model's own inverse 9/7 and
+T.800's inverse ICT, against the double model at the same steps. The
+difference is the error of the encoder's fixed-point forward path alone.
+The decoders' PSNR is printed beside it and is not judged (Hoddesdon-J2K
+Top-Level Testbench, section 3.3).
 
 7. Coverage
 ===========

@@ -16,9 +16,13 @@ GAMMA = 0.882911075530934
 DELTA = 0.443506852043971
 K = 1.230174104914001
 
+# T.800's forward ICT, and its inverse as the standard states it
 ICT = np.array([[0.299, 0.587, 0.114],
-                [-0.168736, -0.331264, 0.5],
-                [0.5, -0.418688, -0.081312]])
+                [-0.16875, -0.33126, 0.5],
+                [0.5, -0.41869, -0.08131]])
+ICT_INVERSE = np.array([[1.0, 0.0, 1.402],
+                        [1.0, -0.34413, -0.71414],
+                        [1.0, 1.772, 0.0]])
 
 LIMIT_DB = 0.2
 EXTEND = 8
@@ -47,6 +51,13 @@ class Tile:
         self.mct = mct
         self.complete = complete
         self.comps = []
+        self.blocks = []
+
+
+class Block:
+    def __init__(self, values):
+        self.comp, self.res, self.band, self.x0, self.y0, self.width, self.height = values[:7]
+        self.indices = np.array(values[7:], dtype=float).reshape(self.height, self.width)
 
 
 def read_params(path):
@@ -70,6 +81,8 @@ def read_params(path):
                 pairs = values[3:]
                 steps = [(pairs[2 * b], pairs[2 * b + 1]) for b in range(len(pairs) // 2)]
                 tiles[-1].comps.append(TileComponent(irreversible, levels, steps))
+            elif words[0] == "block":
+                tiles[-1].blocks.append(Block(values))
     return image, comps, tiles
 
 
@@ -141,12 +154,44 @@ def step_size(precision, step):
 
 
 def quantize(values, delta):
-    magnitude = np.floor(np.abs(values) / delta)
-    index = np.sign(values) * magnitude
+    return np.sign(values) * np.floor(np.abs(values) / delta)
+
+
+def dequantize(index, delta):
     return np.where(index == 0, 0.0, np.sign(index) * (np.abs(index) + 0.5) * delta)
 
 
-def reconstruct(plane, x0, y0, tcomp, precision):
+# Indices of one band assembled from the encoder's blocks, or None when the
+# band has no block
+def band_indices(blocks, comp, res, band):
+    mine = [b for b in blocks if b.comp == comp and b.res == res and b.band == band]
+    if not mine:
+        return None
+    x0 = min(b.x0 for b in mine)
+    y0 = min(b.y0 for b in mine)
+    x1 = max(b.x0 + b.width for b in mine)
+    y1 = max(b.y0 + b.height for b in mine)
+    out = np.zeros((y1 - y0, x1 - x0))
+    for b in mine:
+        out[b.y0 - y0:b.y0 - y0 + b.height, b.x0 - x0:b.x0 - x0 + b.width] = b.indices
+    return out
+
+
+# Quantized bands come from the double quantizer, or from the encoder's own
+# indices when blocks are given
+def reconstruct(plane, x0, y0, tcomp, precision, blocks=None, comp=0):
+    def band_values(values, res, band, step):
+        delta = step_size(precision, step)
+        if blocks is None:
+            return dequantize(quantize(values, delta), delta)
+        index = band_indices(blocks, comp, res, band)
+        if index is None:
+            index = np.zeros(values.shape)
+        if index.shape != values.shape:
+            raise ValueError("component %d band %d of resolution %d holds %s indices, expected %s"
+                             % (comp, band, res, index.shape, values.shape))
+        return dequantize(index, delta)
+
     current = plane.astype(float)
     u0, v0 = x0, y0
     u1, v1 = x0 + current.shape[1], y0 + current.shape[0]
@@ -164,12 +209,13 @@ def reconstruct(plane, x0, y0, tcomp, precision):
         bands = ((rows_low, ~cols_low), (~rows_low, cols_low), (~rows_low, ~cols_low))
         for orientation, (rows, cols) in enumerate(bands, 1):
             step = tcomp.steps[band_index(tcomp.levels, level, orientation)]
-            whole[np.ix_(rows, cols)] = quantize(whole[np.ix_(rows, cols)], step_size(precision, step))
+            whole[np.ix_(rows, cols)] = band_values(whole[np.ix_(rows, cols)],
+                                                    tcomp.levels - level + 1, orientation, step)
         stack.append((u0, v0, u1, v1, whole))
         current = whole[np.ix_(rows_low, cols_low)].copy()
         u0, v0, u1, v1 = ceil_div(u0, 1), ceil_div(v0, 1), ceil_div(u1, 1), ceil_div(v1, 1)
     if current.size:
-        current = quantize(current, step_size(precision, tcomp.steps[0]))
+        current = band_values(current, 0, 0, tcomp.steps[0])
 
     for u0, v0, u1, v1, whole in reversed(stack):
         rows_low = np.mod(np.arange(v0, v1), 2) == 0
@@ -183,7 +229,7 @@ def reconstruct(plane, x0, y0, tcomp, precision):
     return current
 
 
-def model_image(image, comps, tiles, source):
+def model_image(image, comps, tiles, source, encoder=False):
     result = source.astype(float).copy()
     for tile in tiles:
         rows = slice(tile.y0 - image["y0"], tile.y1 - image["y0"])
@@ -202,11 +248,12 @@ def model_image(image, comps, tiles, source):
         for c, comp in enumerate(comps):
             tcomp = tile.comps[c]
             if tcomp.irreversible:
-                out.append(reconstruct(planes[c], tile.x0, tile.y0, tcomp, comp.precision))
+                out.append(reconstruct(planes[c], tile.x0, tile.y0, tcomp, comp.precision,
+                                       tile.blocks if encoder else None, c))
             else:
                 out.append(planes[c])
         if ict:
-            stacked = np.tensordot(np.linalg.inv(ICT), np.stack(out[:3]), axes=1)
+            stacked = np.tensordot(ICT_INVERSE, np.stack(out[:3]), axes=1)
             out[:3] = list(stacked)
         for c, comp in enumerate(comps):
             if not tile.comps[c].irreversible:
@@ -295,6 +342,14 @@ def psnr(error, precision):
 # Check
 # -----------------------------------------------------------------------------
 
+def difference_db(first, second):
+    if math.isinf(first) and math.isinf(second):
+        return 0.0
+    if math.isinf(first) or math.isinf(second):
+        return math.inf
+    return abs(first - second)
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--params", required=True)
@@ -319,6 +374,11 @@ def main():
         print("RECON97 ERROR %s: %s" % (opts.name, why))
         return 1
     model = model_image(image, comps, tiles, source)
+    try:
+        encoder = model_image(image, comps, tiles, source, encoder=True)
+    except ValueError as error:
+        print("RECON97 ERROR %s: %s" % (opts.name, error))
+        return 1
 
     # Tiles whose layers leave passes out are not compared, because the
     # double model codes every pass
@@ -339,15 +399,14 @@ def main():
                       % (opts.name, c))
                 failed = True
             continue
-        model_mse = mse(source[c][judged_area], model[c][judged_area])
+        reference = source[c][judged_area]
+        model_mse = mse(reference, model[c][judged_area])
         model_db = psnr(model_mse, comp.precision)
-        decoded_db = psnr(mse(source[c][judged_area], decoded[c][judged_area]), comp.precision)
-        if math.isinf(model_db) and math.isinf(decoded_db):
-            margin = 0.0
-        elif math.isinf(model_db) or math.isinf(decoded_db):
-            margin = math.inf
-        else:
-            margin = abs(decoded_db - model_db)
+        encoder_db = psnr(mse(reference, encoder[c][judged_area]), comp.precision)
+        decoded_db = psnr(mse(reference, decoded[c][judged_area]), comp.precision)
+        margin = difference_db(encoder_db, model_db)
+        decoder_margin = difference_db(decoded_db, model_db)
+
         # A component that the double model reconstructs exactly has no
         # PSNR to compare with, so it is the only one left out
         verdict = "ok"
@@ -360,21 +419,23 @@ def main():
             if margin > LIMIT_DB:
                 verdict = "FAIL"
                 failed = True
-        print("RECON97 %s comp %d %s: %d-bit, %d samples, %s %.3f dB, model %.3f dB "
-              "(%.4f LSB^2), difference %.3f dB, margin %.3f dB, %s"
-              % (opts.name, c, opts.decoder, comp.precision, samples, opts.decoder, decoded_db,
-                 model_db, model_mse, margin, LIMIT_DB - margin, verdict))
-        results.append("%d %d %.4f %.3f %.3f\n" % (c, judged, min(margin, 999.0),
-                                                   min(decoded_db, 999.0), min(model_db, 999.0)))
+        print("RECON97 %s comp %d: %d-bit, %d samples, encoder %.3f dB, model %.3f dB "
+              "(%.4f LSB^2), difference %.3f dB, margin %.3f dB, %s; %s %.3f dB, "
+              "difference %.3f dB, reported only"
+              % (opts.name, c, comp.precision, samples, encoder_db, model_db, model_mse, margin,
+                 LIMIT_DB - margin, verdict, opts.decoder, decoded_db, decoder_margin))
+        results.append("%d %d %.4f %.3f %.3f %.3f %.4f\n"
+                       % (c, judged, min(margin, 999.0), min(encoder_db, 999.0),
+                          min(model_db, 999.0), min(decoded_db, 999.0), min(decoder_margin, 999.0)))
 
     if worst >= 0.0:
-        print("RECON97 %s %s: worst judged difference %.3f dB, margin %.3f dB"
-              % (opts.name, opts.decoder, worst, LIMIT_DB - worst))
+        print("RECON97 %s: worst judged difference %.3f dB, margin %.3f dB"
+              % (opts.name, worst, LIMIT_DB - worst))
     else:
-        print("RECON97 %s %s: no component judged" % (opts.name, opts.decoder))
+        print("RECON97 %s: no component judged" % opts.name)
 
-    # one line a 9/7 component for the scoreboard: component, judged,
-    # difference, decoder and model PSNR
+    # One line a 9/7 component for the scoreboard: component, judged,
+    # difference, encoder and model PSNR, decoder PSNR and its difference
     if opts.result:
         with open(opts.result, "w") as fh:
             fh.writelines(results)
