@@ -16,13 +16,15 @@ GAMMA = 0.882911075530934
 DELTA = 0.443506852043971
 K = 1.230174104914001
 
-# T.800's forward ICT, and its inverse as the standard states it
+# T.800's forward ICT
 ICT = np.array([[0.299, 0.587, 0.114],
                 [-0.16875, -0.33126, 0.5],
                 [0.5, -0.41869, -0.08131]])
-ICT_INVERSE = np.array([[1.0, 0.0, 1.402],
-                        [1.0, -0.34413, -0.71414],
-                        [1.0, 1.772, 0.0]])
+
+# The inverse is the exact inverse of the forward matrix. T.800's rounded
+# inverse misses it by up to 2.5e-5 of R in B, which is 0.8 LSB at 16 bits
+# and would bias both reconstructions alike.
+ICT_INVERSE = np.linalg.inv(ICT)
 
 LIMIT_DB = 0.2
 EXTEND = 8

@@ -791,6 +791,8 @@ class hd_tb_scoreboard;
     hd_tb_file_close(file);
   endfunction
 
+  // A failed check ends the test after the other images, so that every
+  // image of the test prints its figures
   function void check_lossy(string case_name, hd_tb_image image, hd_tb_entry entries[$],
                             string j2k_path, bit ffmpeg_only);
     string base = {work_dir, "/", case_name};
@@ -826,7 +828,7 @@ class hd_tb_scoreboard;
     if (fault == "ROI") begin
       hd_tb_report::info({case_name, ": decoded by OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks"});
       if (recon(command, base, case_name, "opj") != 0)
-        hd_tb_report::error({case_name, ": 9/7 reconstruction check failed on OpenJPEG"});
+        hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on OpenJPEG"});
       else lossy_checked++;
       return;
     end
@@ -835,7 +837,7 @@ class hd_tb_scoreboard;
       return;
     end
     if (ffmpeg_only) begin
-      hd_tb_report::error({case_name, ": 9/7 reconstruction check failed on ffmpeg, and OpenJPEG cannot decode its deepest block"});
+      hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on ffmpeg, and OpenJPEG cannot decode its deepest block"});
       return;
     end
     if (fault != "" && recon(command, base, case_name, "opj") == 0) begin
@@ -849,7 +851,7 @@ class hd_tb_scoreboard;
                          });
       return;
     end
-    hd_tb_report::error({case_name, ": 9/7 reconstruction check failed"});
+    hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed"});
   endfunction
 
   // Runs the double model on the encoder's indices and keeps the largest
