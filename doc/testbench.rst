@@ -268,11 +268,15 @@ specification, section 2), the 9/7 lifting with whole-sample symmetric
 extension at absolute coordinates and the normalization of the encoder
 specification, and the deadzone quantizer at each band's step. The encoder
 reconstruction takes the model's indices instead. Both are dequantized at
-the midpoint, to (|q| + 1/2) steps with the index's sign, and brought back
-by the same double-precision inverse 9/7 and T.800's inverse ICT. Their
-PSNR difference is therefore the error of the encoder's fixed-point forward
-path alone and not that of a decoder. PSNR is taken per component against a
-peak of 2^B - 1.
+the midpoint, to (|q| + 1/2) steps with the index's sign, brought back by
+the same double-precision inverse 9/7 and inverse ICT, and rounded to
+integers. Their PSNR difference is therefore the error of the encoder's
+fixed-point forward path alone and not that of a decoder. The inverse ICT is
+the exact inverse of the forward matrix. T.800's rounded inverse is not
+used, because it misses the exact one by up to 2.5e-5 of R in B (0.8 LSB at
+16 bits), which biases both reconstructions and turns a single index that
+differs into a first-order change of the error. PSNR is taken per component
+against a peak of 2^B - 1.
 
 The 0.2 dB rule is judged on every 9/7 component whose double-model error is
 above zero, whatever its sample count or error. A component that the double
@@ -289,7 +293,8 @@ decoder PSNR, the double model's error, the difference and the margin to
 0.2 dB. Each image prints a line with its worst judged difference and its
 margin. The run's summary prints the largest difference of a judged
 component with its margin, the largest difference of a component not
-judged, and the largest decoder difference.
+judged, and the largest decoder difference. A failed 9/7 check fails the
+test at its end, so every image of the test is judged and printed.
 
 The protocol checks are listed below. Each one fails the test at once.
 

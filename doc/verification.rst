@@ -1139,10 +1139,54 @@ At the finest steps the decoders' own inverse 9/7 and inverse ICT set the
 error, so a decoder's PSNR measures the decoder and not the encoder. The
 rule is therefore judged on the encoder's quantized indices, dequantized at
 the midpoint and brought back by the double model's own inverse 9/7 and
-T.800's inverse ICT, against the double model at the same steps. The
+inverse ICT, against the double model at the same steps. The
 difference is the error of the encoder's fixed-point forward path alone.
 The decoders' PSNR is printed beside it and is not judged (Hoddesdon-J2K
 Top-Level Testbench, section 3.3).
+
+The results of ``make test T=model_lossy_accuracy,lossy_accuracy`` on the
+RTL with the Q24 lifting and Q20 ICT constants are listed below. The
+encoder matched the model byte for byte on all six tiles, so both tests
+give the same figures. Both fail on ``lossy_0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Tile
+     - Worst difference
+     - Margin
+     - Decoder difference (ffmpeg, reported only)
+   * - ``lossy_0``, 16 bits, ICT, comp 1
+     - 0.272 dB
+     - -0.072 dB
+     - 0.904 dB (comp 2)
+   * - ``lossy_1``, 15 bits
+     - 0.036 dB
+     - 0.164 dB
+     - 0.014 dB
+   * - ``lossy_2``, 14 bits, ICT
+     - 0.001 dB
+     - 0.199 dB
+     - 0.001 dB
+   * - ``lossy_3``, 12 bits
+     - 0.000 dB
+     - 0.200 dB
+     - 0.006 dB
+   * - ``lossy_4``, 8 bits, 35 samples
+     - 0.076 dB
+     - 0.124 dB
+     - 0.076 dB
+   * - ``lossy_5``, 16 bits
+     - 0.065 dB
+     - 0.135 dB
+     - 0.184 dB
+
+On ``lossy_0`` the double model's error is only 0.10 to 0.24 square LSB.
+The model's indices differ from the double quantizer's by one on about 1%
+of the coefficients, one of them in the LL band of component 1 (Cb), and
+a single LL index of four levels moves the error of a 16-bit component by
+about 0.3 dB at these steps. Component 2 misses by 0.006 dB.
 
 7. Coverage
 ===========
