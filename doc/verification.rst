@@ -1184,9 +1184,10 @@ give the same figures. Both fail on ``lossy_0``.
 
 On ``lossy_0`` the double model's error is only 0.10 to 0.24 square LSB.
 The model's indices differ from the double quantizer's by one on about 1%
-of the coefficients, one of them in the LL band of component 1 (Cb), and
-a single LL index of four levels moves the error of a 16-bit component by
-about 0.3 dB at these steps. Component 2 misses by 0.006 dB.
+of the coefficients and equal them elsewhere, and at an error this small a
+few such indices move the PSNR by tenths of a dB. The one LL index that
+differs (Cb) accounts for 0.13 dB of component 1's difference. Component 2
+misses by 0.006 dB.
 
 7. Coverage
 ===========
