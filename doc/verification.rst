@@ -224,8 +224,8 @@ The testbenches that use the model are listed below.
        responses and response orders, on three builds
      - Codestream bytes and status against ``run_job``, layer budgets and
        the 97% fill, the 0xFF rule of packet data, reversible images
-       decoded by ffmpeg and OpenJPEG, 9/7 images against the
-       double-precision model of ``hd_tb_recon97.py``
+       decoded by ffmpeg and OpenJPEG, the encoder's 9/7 indices against
+       the double-precision model of ``hd_tb_recon97.py``
    * - Bit-plane coder (``dv/unit/bpc``)
      - One block through its dispatch record and block buffer, on three
        builds
@@ -370,8 +370,9 @@ to the following rules for each kind of tile.
        floor, because neither the requirements nor the specification give
        a figure for them
    * - Irreversible, sends every pass
-     - Reconstruction within 0.2 dB PSNR of the double-precision model, as
-       judged by ``hd_tb_recon97.py``
+     - Reconstruction of the encoder's indices within 0.2 dB PSNR of the
+       double-precision model, as judged by ``hd_tb_recon97.py``, and
+       the decoders' figure printed
    * - Irreversible, leaves passes out
      - Not judged, because the double model codes every pass
 
@@ -1133,6 +1134,60 @@ Q24 and the ICT constants in Q20, and the model follows it. The figures
 above were measured with the Q14 constants. ``lossy_accuracy`` and
 ``model_lossy_accuracy`` check the rule on the present arithmetic, on every
 component whose double-model error is above zero.
+
+At the finest steps the decoders' own inverse 9/7 and inverse ICT set the
+error, so a decoder's PSNR measures the decoder and not the encoder. The
+rule is therefore judged on the encoder's quantized indices, dequantized at
+the midpoint and brought back by the double model's own inverse 9/7 and
+inverse ICT, against the double model at the same steps. The
+difference is the error of the encoder's fixed-point forward path alone.
+The decoders' PSNR is printed beside it and is not judged (Hoddesdon-J2K
+Top-Level Testbench, section 3.3).
+
+The results of ``make test T=model_lossy_accuracy,lossy_accuracy`` on the
+RTL with the Q24 lifting and Q20 ICT constants are listed below. The
+encoder matched the model byte for byte on all six tiles, so both tests
+give the same figures. Both fail on ``lossy_0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Tile
+     - Worst difference
+     - Margin
+     - Decoder difference (ffmpeg, reported only)
+   * - ``lossy_0``, 16 bits, ICT, comp 1
+     - 0.272 dB
+     - -0.072 dB
+     - 0.904 dB (comp 2)
+   * - ``lossy_1``, 15 bits
+     - 0.036 dB
+     - 0.164 dB
+     - 0.014 dB
+   * - ``lossy_2``, 14 bits, ICT
+     - 0.001 dB
+     - 0.199 dB
+     - 0.001 dB
+   * - ``lossy_3``, 12 bits
+     - 0.000 dB
+     - 0.200 dB
+     - 0.006 dB
+   * - ``lossy_4``, 8 bits, 35 samples
+     - 0.076 dB
+     - 0.124 dB
+     - 0.076 dB
+   * - ``lossy_5``, 16 bits
+     - 0.065 dB
+     - 0.135 dB
+     - 0.184 dB
+
+On ``lossy_0`` the double model's error is only 0.10 to 0.24 square LSB.
+The model's indices differ from the double quantizer's by one on about 1%
+of the coefficients and equal them elsewhere, and at an error this small a
+few such indices move the PSNR by tenths of a dB. The one LL index that
+differs (Cb) accounts for 0.13 dB of component 1's difference. Component 2
+misses by 0.006 dB.
 
 7. Coverage
 ===========
