@@ -175,7 +175,10 @@ where a negative shift amount is a left shift. Mb = G + eps_b - 1.
 
 Each quantized coefficient is stored as one 32-bit word: bit 31 is the sign,
 bit 30 the ROI flag, bits 29:0 the magnitude. Zero magnitudes have sign 0. A
-magnitude of 2^Mb or more ends the tile with ``COEF_OVERFLOW``.
+magnitude of 2^Mb or more is stored as 2^Mb - 1 and ends the tile with
+``COEF_OVERFLOW``. The blocks of such a tile can be coded before the abort,
+and the saturation keeps every stored magnitude within Mb bits, so a block
+never codes more than Mb + s planes (section 5).
 
 5. Region of Interest
 =====================
@@ -338,6 +341,8 @@ K is the block count of the tile, xcb_max and ycb_max the largest code-block
 exponents of the tile's components, n = 2^(xcb_max + ycb_max), P_max the
 largest Mb + s of any band of the tile, and the division in A is an integer
 division of a constant expression. The slot needs K * (C + A + T) bytes.
+Because no stored magnitude has more than Mb bits (section 4.3), a block has
+at most 3 P_max - 2 passes, which is the pass count that A and T hold.
 
 Coefficients of block k lie at offset k * C, row by row, with a row stride
 of 2^xcb' words and the block's first sample at word 0. The code bytes of

@@ -80,7 +80,9 @@ bit a clock.
 The stored word holds the sign in bit 31, the ROI flag in bit 30 and m in
 bits 29 to 0. A zero magnitude is stored with sign 0. A magnitude of 2^Mb or
 more sets the tile result to ``COEF_OVERFLOW``. The word is still written,
-truncated to 30 bits, and the tile runs to its end.
+with the magnitude 2^Mb - 1, and the tile runs to its end. Lanes can code the
+tile's blocks before the abort, and a wider magnitude would make a lane code
+more planes than the block's pass table and code-byte area hold.
 
 The ROI flag is set when the coefficient lies in any enabled rectangle mapped
 to the band, for a component with a nonzero ROI shift. The rectangles are
@@ -107,7 +109,8 @@ are listed below.
    * - M
      - Product with the reciprocal, as two 32 x 11 products
    * - C
-     - Sum and shift, overflow test, staging write, segment close
+     - Sum and shift, overflow test and saturation, staging write, segment
+       close
 
 A beat whose two coefficients fall in different row segments is split into
 two one-word operations, so it takes two clocks. ``hd_dwt`` never sends such
@@ -209,7 +212,7 @@ quant`` and pass. The results are listed below.
      - Reversible tiles, three levels, random precincts
      - pass
    * - ``quant_overflow_s4``, ``quant_irrev_overflow_s8``
-     - Injected magnitudes of 2^Mb and more
+     - Injected magnitudes of 2^Mb and more, stored as 2^Mb - 1
      - pass
    * - ``quant_irrev_s5``, ``quant_roi_s6``, ``quant_mixed_s7``
      - Irreversible bands, ROI rectangles, both

@@ -517,8 +517,16 @@ module hd_quant
   // Stage C: shift, stage words and close segments
   // ---------------------------------------------------------------------------
 
+  // An overflowing magnitude is stored as 2^Mb - 1. The tile still runs to
+  // its end before the abort, and a wider word would make the lane code more
+  // planes than its pass table and code-byte area hold.
+  logic [MAG_W-1:0] c_ceiling;
+
+  assign c_ceiling = MAG_W'((PRODUCT_W'(1) << op_c.mb) - PRODUCT_W'(1));
+
   logic [1:0][PRODUCT_W-1:0] c_product;
   logic [1:0][PRODUCT_W-1:0] c_quotient;
+  logic [1:0][    MAG_W-1:0] c_magnitude;
   logic [1:0][   COEF_W-1:0] c_words;
   logic [1:0]                c_too_big;
 
@@ -527,7 +535,8 @@ module hd_quant
       c_product[w] = c_product_low[w] + (c_product_high[w] << RECIP_HALF);
       c_quotient[w] = c_product[w] >> op_c.shift;
       c_too_big[w] = (c_quotient[w] >> op_c.mb) != '0;
-      c_words[w] = {op_c.sign[w] && (c_quotient[w] != '0), op_c.roi[w], c_quotient[w][MAG_W-1:0]};
+      c_magnitude[w] = c_too_big[w] ? c_ceiling : c_quotient[w][MAG_W-1:0];
+      c_words[w] = {op_c.sign[w] && (c_magnitude[w] != '0), op_c.roi[w], c_magnitude[w]};
     end
   end
 

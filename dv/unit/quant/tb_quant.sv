@@ -220,10 +220,17 @@ module tb_quant;
     return tile.layout.base + k * tile.layout.coef_stride + (((y - top) << bd.xcb) + (x - left)) * 4;
   endfunction
 
+  // A magnitude of 2^Mb or more is stored as 2^Mb - 1
+  int saturated_words = 0;
+
   function automatic int unsigned coef_word(int value, band_t bd, bit roi, ref bit overflow);
     longint unsigned absolute = (value < 0) ? -longint'(value) : longint'(value);
     longint unsigned magnitude = (absolute * bd.recip) >> bd.shift;
-    if ((magnitude >> bd.mb) != 0) overflow = 1'b1;
+    if ((magnitude >> bd.mb) != 0) begin
+      overflow  = 1'b1;
+      magnitude = (longint'(1) << bd.mb) - 1;
+      saturated_words++;
+    end
     return {(value < 0) && magnitude != 0, roi, magnitude[29:0]};
   endfunction
 
@@ -835,6 +842,8 @@ module tb_quant;
     end
     if (expected_rows.size() != 0) fail("block rows never reported");
     foreach (tile_queue[i]) if (tile_queue[i].overflow) $display("tile %0d overflows", i);
+    $display("saturated words %0d", saturated_words);
+    if (overflow_test && saturated_words == 0) fail("no overflowing coefficient was driven");
     begin
       int roi_words = 0;
       int irreversible_comps = 0;
