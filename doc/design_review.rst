@@ -9,7 +9,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and each finding was fixed in the plan before the
 RTL was written. A second set of cases was raised later from the plan and the
 requirements, without running anything, and a third (T1 to T5) came from a
-review of the revised rate stage, lane overlap and logic budget. All are
+review of the revised rate stage, lane overlap and logic budget. A fourth
+(U1 to U4) came from a review of the canonical sweep order, the bounded fill
+steps and the stripe-change window load. All are
 listed below with the failing case, its severity, the fix, and the test or
 run that covers it. A case whose fix is not built, or whose test fails or
 has not been run, is open, and the known-issues list carries it.
@@ -242,3 +244,57 @@ has not been run, is open, and the known-issues list carries it.
        checks the whole stream. ``t2_ff_boundary_s33`` and the cuts of
        ``t2_fill_s39`` to ``t2_fill_pair_s51`` (80 contributions ending
        inside a pass) pass.
+   * - U1
+     - Fill step 1's byte bound counted only the moved block's own bits. A
+       48-block resolution packet, empty at the bisection result, gains
+       one 9-byte pass: the bound is 10 bytes, but the packet must now
+       carry a zero inclusion bit for 47 other blocks, 15 bytes in all. A
+       first inclusion after empty layers also adds band-root and sibling
+       bits to other blocks.
+     - high
+     - The bound is taken against the packet's state at the last exact
+       total, with the whole non-empty cost for the first move into an
+       empty packet and the children of every path node for a first
+       inclusion, then one exact check that falls back to the bisection
+       choices (encoder specification, section 10.4.1).
+     - Built. ``t2_fill_empty_packet_s58``, ``t2_fill_first_inclusion_s59``,
+       ``t2_fill_late_inclusion_s60`` and ``t2_fill_late_inclusion_direct_s61``
+       against the model, which checks every bound against an exact dry
+       run in every budgeted t2 test. The cover point ``c_fill1_fallback``
+       counts a failed check. Sixteen budgeted layers are in the t2
+       regress list (``t2_budget_layers16_s70``, ``t2_budget_layers16_s71``).
+   * - U2
+     - The stripe-change window preload read the first row of the next
+       stripe before the pass ahead wrote it. At minimum lag the refinement
+       pass at stripe 1, column 63 preloads rows 7 to 12 while the
+       significance pass is at stripe 3, column 1, so a diagonal neighbour
+       that becomes significant in this plane reads as insignificant and
+       the refinement context is 14 instead of 15.
+     - high
+     - The preload reads group 0 of the next stripe under that stripe's
+       lag rule. A preload still waiting at the stripe change is dropped
+       and the ordinary load follows. Checker assertions cover the lag of
+       every window read.
+     - Built. ``bpc_lag_u2`` (significance queue held, sparse refinement,
+       model compare, fails unless the wait occurs) and the ``lane_tb``
+       random blocks with queue pauses.
+   * - U3
+     - Fill step 2 could spend its sixteen trials on tiny passes of the
+       first block in canonical order and end at 95.8% of a 3,000-byte
+       budget, although a larger block's pass could be cut to within a
+       byte.
+     - medium
+     - Step 2 first cuts the first block in canonical order whose next
+       cuttable pass covers the gap. Whole-pass trials run only when no
+       such block exists (encoder specification, section 10.4.2).
+     - Built. ``t2_fill_small_passes_s62`` against the model with the 97%
+       check.
+   * - U4
+     - Tile-part bins keyed by component could not describe RPCL
+       tile-parts split at component changes.
+     - medium
+     - None needed in the rule. Tile-parts split only at the progression's
+       outermost index, which the encoder specification, section 10.2,
+       states.
+     - ``t2_budget_parts_lrcp_s64`` to ``t2_budget_parts_cprl_s68``, byte
+       compare with the model and the tile-part plan check.

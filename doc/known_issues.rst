@@ -142,34 +142,50 @@ yet.
   and two clocks more. ``t2_full_tile_s13`` takes 93,314 clocks in the
   packet stage and 155,476 for the whole tile, dry run included
   (``make test T=t2_full_tile_s13``), against 240,891 and 329,528 before.
-* A rate-stage search that skips whole packets. A fill trial codes only
-  the packet of the block it tries, but its search still walks every
-  precinct between that block and the one tried before, and a tile with
-  large precincts codes a large packet twice for each trial. Fill trials
-  still far outnumber the 16 bisection sweeps, so large budgeted tiles are
-  expected to miss the tile period.
+* The rate stage's sweeps at one block a clock across packet boundaries.
+  Every sweep but the commit sweep walks the canonical order from a nest of
+  counters, and the fill steps are bounded (one marking round of fill step 1
+  with an exact check, one cut of one or two trials, at most sixteen
+  whole-pass trials), but a packet still costs its blocks twice (marking and
+  code) and about a dozen clocks, and the commit sweep still walks the
+  job's progression order through ``hd_t2_iter`` so that fill records reach
+  the packet stage's per-layer queues in its order. On ``t2_budget_s15``
+  tile 0 (54 blocks, ``make test T=t2_budget_s15``) the rate stage takes
+  47,058 clocks (33,463 of them in bisection) against 195,956 before.
+* The packet stage's iterator in a fixed number of clocks a packet for the
+  position orders, body gather with several bursts in flight, four segment
+  lengths a clock, and the removal of the per-packet and per-tile
+  overheads that set the period of back-to-back 64 x 64 tiles. Candidates
+  found by reading: the tag-tree node clear of 4,096 addresses after each
+  tile's last body beat (about 3,700 clocks exposed a tile), the geometry
+  set-up of 64 entries at three clocks each, about ten clocks a band at each
+  precinct walk, and a drain after every walk.
+* The area reductions of ``hd_rate`` and ``hd_t2`` (precinct geometry once a
+  tile in a small table, merged header-coder memories).
 * ``make pnr`` on a whole unit, and the gate-level run from unknown values.
 
 3. Targets Not Met or Not Measured
 ==================================
 
 * MQ busy during block coding on the lossless target tiles with 64 x 64
-  blocks is 74.4% against 75% (``make perf``, ``perf_lossless``). Lanes held
-  a block in 80.5% of the block-coding time and took a pair in 92.4% of the
-  clocks in which they held one. With 32 x 32 blocks the figure is 82.4%
-  (``perf_cb32_lossless``).
-* The 9/7 target tiles with sixteen budgeted layers miss the tile period
+  blocks is below 75%. ``perf_lossless`` on commit 0a36361, run alone, gave
+  69.0% with a tile period of 0.882 cycles a sample, and 74.4% on the older
+  commit 375fdc6 (``make perf``). The stripe-change window load is built
+  (``bpc_width_s12``: 0.869 symbols a clock for blocks four columns wide
+  against 0.851, unchanged at 0.961 for 64 columns), but ``perf_lossless``
+  was not run on it, because its build was killed twice for lack of memory
+  on a loaded machine. With 32 x 32 blocks the figure was 82.4%
+  (``perf_cb32_lossless`` on commit 375fdc6).
+* The 9/7 target tiles with sixteen budgeted layers missed the tile period
   of 216,269 clocks on commit c98c4fb, with 64 x 64 blocks (``perf_lossy``)
-  and with 32 x 32 blocks (``perf_cb32``). Neither run had completed a tile
-  when it was stopped, ``perf_lossy`` at clock 4,500,000 and ``perf_cb32``
-  at clock 3,000,000. The table below gives the first clock of each stage
-  seen at the ports in the last progress line. Tile 0 had not started its
-  packet stage, so its rate stage alone had taken more than 4,266,000
-  clocks with 64 x 64 blocks and more than 2,816,000 with 32 x 32 blocks,
-  and tiles 1 and 2 had not reached the rate stage. The job limit had not
-  been reached, so the runs are not counted as hangs. MQ busy and the
-  packet stage clocks of these tiles were not measured, and neither were
-  the rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks.
+  and with 32 x 32 blocks (``perf_cb32``), before the rate stage's canonical
+  sweeps and bounded fill steps. Neither was run on this revision. Neither
+  run had completed a tile when it was stopped, ``perf_lossy`` at clock
+  4,500,000 and ``perf_cb32`` at clock 3,000,000. The table below gives the
+  first clock of each stage seen at the ports in the last progress line of
+  those runs. MQ busy and the packet stage clocks of these tiles were not
+  measured, and neither were the rate stage's clocks on a 1,024 x 1,024 tile
+  of 16 x 16 blocks.
 
   .. list-table::
      :header-rows: 1
@@ -272,13 +288,30 @@ yet.
   apparent. The RTL matched the model, and the run could not be repeated
   after a latency change altered the stimulus, so the model was not
   examined.
-* The encoder's specified 9/7 arithmetic cannot hold the 0.2 dB rule at
-  fine steps on deep components. The Q14 lifting and scaling constants
-  change the band gains by 1e-5 to 4e-5 a filter pass, which reaches 3.8
-  square LSB on a 16-bit component, while the decoders and the step sizes
-  add nothing measurable (Hoddesdon-J2K Verification Plan, section 6.6). The constants
-  need more fraction bits, or the rule needs a floor for deep components,
-  and neither is settled.
+* The 9/7 lifting and scaling constants are Q24 and the ICT constants Q20
+  (encoder specification, sections 2 and 3.2). ``make widths`` predicts a
+  margin of 0.196 dB at the finest steps over precisions 1 to 16, signed
+  and unsigned, with and without the ICT, at five levels. On the encoder's
+  own indices, the 16-bit ICT tile ``lossy_0`` (steps a quarter LSB at the
+  band gain) misses the 0.2 dB rule by 0.072 dB on component 1
+  (``make test T=lossy_accuracy``): about 1% of its quantized indices lie
+  one step from the double model's, whose error there is only 0.1 to 0.24
+  square LSB. The other five tiles of the test keep margins of 0.124 dB or
+  more.
+* ``hd_dwt`` with the 26-bit constants was not re-timed: ``make synth U=dwt``
+  did not finish on a loaded machine. Before the change it had +2.104 ns of
+  setup slack at the slow corner, and the largest new product is the
+  vertical scaling multiply, 32 x 26 bits in one stage.
+* SRAM macro area is over budget (``make memories``): 78.37 mm² and 733
+  macros in the default build against 45 mm². A lane holds 2.17 mm² against
+  1.5 mm², most of it the coefficient banks of ``hd_bpc`` (eight banks of
+  128 x 138 bits, 1.70 mm², half of each 256-word macro used). Four full
+  banks met the symbol comparisons but not the bright-pixel bound of
+  ``bpc_bright_s9`` (1,334 clocks a plane against 1,216). ``hd_rate`` holds
+  25.00 mm² against 8 mm², mostly two-port memories of 4,096 words (three
+  contribution slots, slot records, level-0 tag-tree nodes, fill records),
+  and ``hd_t2`` 12.92 mm² against 5 mm² (block state, level-0 nodes, fill
+  records). ``hd_dwt`` holds 3.70 mm² within its 4 mm².
 * The MQ stuffing rule is proved to 12 clocks from reset on this revision
   (``make formal``), and a hand run reached 15 clocks on the coder before
   its pass-length change. The induction invariants need the interval value
@@ -290,9 +323,11 @@ yet.
 The weaknesses below were found by reading, probing or testing, and are not
 fixed.
 
-* ``hd_bpc`` loses about three clocks at the first window load of every
-  stripe, so a dense block four columns wide reaches 0.85 symbols a clock
-  and one 64 columns wide 0.96 (``bpc_width_s12``).
+* ``hd_bpc`` still loses clocks where a lane holds a block and takes no
+  pair: the block fill (at least 1,024 clocks for a 64 x 64 block), the
+  summary scan (256 clocks), the plane-start load, and for blocks one group
+  wide the significance pass's own preload, which can only start after the
+  stripe's last column. These were found by reading and not measured.
 * ``hd_quant`` still holds the stream when a component is shorter than the
   next one's set-up (under about 600 samples, 1,600 for 9/7), and narrow
   row segments are still limited by write bursts.
@@ -311,10 +346,14 @@ fixed.
 * The header coder's level memories hold 12,219 nodes, sized from a bound
   checked for bands up to 199 x 199 blocks, with no test at the 4,096 x 1
   extreme.
-* A tile holds at most 4,096 fill records. Past that the fill steps stop and
-  the allocation departs from the specification, which only an assertion
-  reports. No test reaches the limit, and no budgeted test has more passes
-  than the pass cache holds.
+* No test reaches the fill-record limit of the encoder specification
+  (4,080 records before a layer's fill steps), and no budgeted test has
+  more passes than the pass cache holds.
+* Fill step 1's bound charges 1 + N_P(l + 1) bits for a packet not yet open,
+  which is loose at late layers: in ``t2_fill_late_inclusion_s60`` a 9-byte
+  pass needs about 150 bytes of room at layer 10 (78 of them from this term)
+  against an exact growth of about 8. Fill step 2 then closes the gap with
+  a cut, so the 97% rule is not affected where a cuttable pass exists.
 * A fill record out of packet order is found only at the end of the tile
   (``a_fill_applied``).
 * In the T2 testbench the sink's random ready draws from the same generator
@@ -329,17 +368,27 @@ fixed.
   scoreboard waives those cases with a printed line, and it checks blocks
   of more than 30 coded planes, which both decoders refuse, against the
   model only.
-* The 0.2 dB check is applied only to components of at least 256 samples
-  whose double-model error is at least one square LSB.
-* ``corner_roi_planes`` reaches Mb + s of 47 and 49, not 50, because the
-  shift is capped at 31.
+* The 9/7 accuracy check uses the reference model's quantized indices,
+  which stand for the encoder's only because the byte comparison passes.
+* ``corner_roi_planes`` reaches Mb + s of 47 and 49. Mb + s = 50 is reached
+  with two guard bits (HH Mb 19, shift 31) by a job of ``cover_directed``,
+  which matched the model before that test stopped at a later job.
 * The unbudgeted 9/7 CPRL tile of four components whose length differed from
   the model (23,208 bytes against about 6,200) was drawn by an older seeding
   of the constrained test and cannot be drawn again. A directed job rebuilt
   from its logged parameters, with its own step sizes and image, matches
   the model byte for byte, and unit runs of its geometry pass, so the
   original fault is neither reproduced nor ruled out.
-* The quantizer and scheduler unit tests never draw four components.
+* A code block one or two coefficients wide is now fetched one beat a row,
+  so a block of h rows costs h one-beat bursts, about 800 clocks for a
+  1 x 64 block at a 100-clock read latency (computed, not measured). No
+  checker assertion states that a lane is never started with ``xcb`` below
+  two.
+* The beat FIFO of ``hd_cs`` (32 x 144 bits) is held in flops, above the
+  architecture's 1 kbit rule for tables.
+* The descriptor queue was moved into a one-port RAM to save 0.12 mm² of
+  macros, but the loader then waited on copy writes, which four top-level
+  queue and error tests saw in ``STATE.BUSY``. The change was withdrawn.
 * The interface specification leaves some outcomes that the error tests
   needed unstated: the stage hand-offs that decide a faulting tile are not
   visible at the ports (the tests take the tile's first burst of that
@@ -360,12 +409,14 @@ fixed.
 5. Checks Not Run
 =================
 
-* ``make regress`` in full and ``perf_small_lossy``.
-* ``perf_lossy`` and ``perf_cb32`` to their end. Both were stopped after
-  about 45 minutes. Before the design's first clock, the reference model
-  predicts the four budgeted tiles in about 1.5 minutes a tile for
-  ``perf_lossy`` and about 5 minutes a tile for ``perf_cb32`` on a loaded
-  machine, and the simulation then runs about 130,000 clocks a minute.
+* ``make regress`` in full, ``make perf`` on this revision (every perf case),
+  and the t2 folder's regress list.
+* ``make synth`` of ``hd_dwt``, ``hd_rate`` and ``hd_t2`` after this
+  revision's changes. In ``hd_rate`` and ``hd_t2`` the wrapper's new macro
+  choice moved some small arrays from flops to macros, which puts a macro
+  read on paths that started at flops.
+* ``make equiv`` to a result for M21 and M38 (both stopped before every
+  partition was proved).
 * ``make pnr`` to a routed layout, and the gate-level run from unknown
   values in Icarus.
 * The ``top_mid`` folder with coverage.

@@ -30,19 +30,24 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 - Two AXI4 masters of 128 bits with round-robin arbiters per burst, read data
   routed by ID, and the reader and writer rules that keep a stalled client
   from holding a channel.
-- Pixel fetch with DC level shift, RCT and ICT; a shared 2-D lifting engine for
-  5/3 and 9/7 over up to five levels, rows lifted vertically first.
+- Pixel fetch with DC level shift, RCT and ICT with Q20 constants; a shared
+  2-D lifting engine for 5/3 and 9/7 (Q24 constants) over up to five levels,
+  rows lifted vertically first.
 - Deadzone quantizer (reversible and irreversible), ROI flag, and code-block
   layout in DRAM with readiness reports per block row.
 - Code-block scheduler with a 32-entry reorder buffer, a two-entry queue per
   lane and least-loaded dispatch to 4 to 16 lanes. A lane's next block is
-  fetched and started while the previous one finishes its pass table.
+  fetched and started while the previous one finishes its pass table, and a
+  block one or two coefficients wide is fetched one beat a row.
 - Pass-parallel bit-plane coder with run mode and all six code-block style
-  flags, an MQ coder with exact pass lengths, and a convex-hull unit with two
+  flags and a stripe-change window preload that keeps the passes' lag, an
+  MQ coder with exact pass lengths, and a convex-hull unit with two
   pass-table buffers.
 - Rate allocation by 16-step bisection with exact header dry runs,
-  effective budgets, block state, an 8,192-entry pass cache and both fill
-  steps; a pipelined packet header coder taking one code-block
+  effective budgets, block state and an 8,192-entry pass cache, with every
+  sweep in the tile's canonical order, a bounded fill step 1 with one exact
+  check and an exact fill step 2 (one cut in one or two trials, at most
+  sixteen whole-pass trials); a pipelined packet header coder taking one code-block
   contribution a clock; all five progression orders over precincts; SOP and
   EPH; SIZ, COD, COC, QCD, QCC, RGN, SOT, SOD and EOC with tile-header rules
   for later tiles; tile-part split.
@@ -51,9 +56,13 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 - The packet stage reads block state and pass tables ahead, up to eight
   reads in flight, and the rate stage runs each fill trial over the one
   packet it changes.
-- Not built yet: a packet stage at one block a clock for blocks whose pass
-  entries must be read (one entry a clock plus two). `doc/known_issues.rst`
-  lists this and every failing test.
+- `make memories` lists every RAM by unit with the macros the wrappers
+  choose and their area against the budget.
+- Not built yet: sweeps at one block a clock across packet boundaries in
+  the rate stage, the packet stage's fixed-time iterator and one block a
+  clock with pass entries, and the memory and area reductions of the rate
+  and packet stages. `doc/known_issues.rst` lists these and every failing
+  test.
 
 ## Repository
 
@@ -86,8 +95,11 @@ builds) and calls it.
 | `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test, up to four at a time and never more than `JOBS` |
 | `make perf` | the target-tile figures (lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks) and back-to-back 64x64 tiles, lossless and 9/7 (outside CI) |
 | `make regress` | the `regress.list` of every folder: longer top-level seed lists, top-level tests whose cases a CI test covers, the smoke cases and the middle build (outside CI) |
-| `make synth` | Yosys and OpenSTA per unit with sub-unit sizes, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
+| `make synth` | Yosys and OpenSTA per unit with sub-unit sizes and the memory table, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
 | `make pnr` | one unit through the OpenROAD flow (outside CI; not yet routed) |
+| `make memories` | every RAM and FIFO of a build by unit with depth, width, the macros chosen and their area, against the macro budget, from an elaboration of a few seconds (`B=small` or `B=mid` for the other builds; outside CI) |
+| `make widths` | the fixed-point 9/7 and ICT constant widths against the 0.2 dB rule, by `scripts/dwt_width.py` (outside CI) |
+| `make equiv` | eqy on mutant copies of the surviving mutants (outside CI) |
 
 Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys,
 Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
