@@ -28,17 +28,18 @@ as known issues instead of failures. Each is given with its reason.
        exactly. Case 17 (ROI with bypass, style 0x05) is confirmed by
        neither decoder: ffmpeg refuses it and OpenJPEG differs in the two
        components with bypass.
-   * - ``constrained_s2``, ``small_constrained_s2``
-     - The first tile (RPCL, 9/7 with ICT, one budgeted layer, three
-       components of 16 bits) gets no status entry within its job limit
-       (445,168 cycles on the default build, 379,280 on the small one).
-       A probe run showed the rate stage finishing at clock 206,115 (16
-       bisection sweeps, 364 fill and cut sweeps), after which the cs
-       checker's ``a_part_start`` fails near clock 233,000: a packet from
-       ``hd_t2`` starts a tile-part where the rate stage's six tile-part
-       sizes (268, 2,543, 75, 89, 437 and 1,032 bytes, exactly the budget)
-       put none. Which stage is wrong is not known, and the unit testbench
-       did not reproduce it.
+   * - ``constrained_s2``, ``small_constrained_s2`` (``make regress``)
+     - In the small build, component 0 of tile ``c2_0.t0`` (9/7 with ICT,
+       16 bits, one level, RPCL) has resolution 1 code blocks one or two
+       coefficients wide and four rows high. Each coded 30 bit-planes
+       although the bands' Mb is 17 to 20, because the lane read rows that
+       the scheduler had fetched packed (the fault that ``random_style_s2``
+       showed, now fixed). The passes overran the 58-entry pass tables, and
+       the rate and packet stages then chose different points, so
+       ``hd_t2``'s ``a_dry_sizes`` failed. Neither test was rerun with the
+       scheduler's fix. The default build's job differs (a budget of 4,528
+       bytes, five levels in component 2) and stopped on ``a_part_start``
+       in ``hd_cs``; its cause was not examined.
    * - ``constrained_s3``
      - The first tile (``c3_0.t0``, 9/7, ten budgeted layers in close
        pairs) needs about 560,000 clocks and gives no status within the
@@ -47,42 +48,28 @@ as known issues instead of failures. Each is given with its reason.
        reaches 182 of 191 bytes (95.3%), which is the specification's case
        of a later budget that leaves too little room (effective budget 182
        bytes), so it is excused.
-   * - ``random_style_s2`` (``make regress``)
-     - Component 1 (12-bit unsigned, style 0x17) of the first tile codes
-       one more bit-plane than the model: byte 133, the first header byte
-       of packet l0 r0 c1 p0, is 0xFF against 0xEF, and its tile-part is
-       1,629 bytes long against the model's 822. The cause is the
-       scheduler's fetch of code blocks one or two coefficients wide
-       (xcb' of 0 or 1, from precincts one or two samples across): their
-       rows are sent packed, while the lane reads each row from its own
-       beat, so the lane codes the wrong words. This corrupts the
-       codestream of every such block. A fix that fetches such blocks one
-       beat a row passes the scheduler tests, its proofs and this test,
-       but was not run through CI and is not on main.
    * - ``constrained_s10`` (``make regress``)
      - In tile ``c10_0.t0`` (1 x 6 samples, three 1-bit components, LRCP,
-       budgets of 33, 38 and 72 bytes) the first two layers are impossible
-       in both, and the third holds other contributions than the model's.
-       Byte 202, the first byte of packet l2 r1 c2 p0, is 0x00 against
-       0x92. The encoder specification does not say which threshold an
-       impossible layer leaves for the next layer's bisection, but the RTL
-       and the model both keep the previous layer's threshold, so the
-       difference lies in which blocks gain points in layer 2 (the RTL's
-       bisection ends at 30,399 and fill step 1 keeps two blocks; the
-       model adds five contributions of 3 bytes).
+       budgets of 33, 38 and 72 bytes) the first two layers are impossible,
+       and the third held other contributions than the model's. The encoder
+       specification now states what an impossible layer leaves for the
+       next (section 10.5), and the t2 case of this shape,
+       ``t2_impossible_layers_s63``, passes. The top-level seed was not
+       rerun on this revision.
    * - ``constrained_s17`` (``make regress``)
-     - Tile ``c17_0.t0`` is one sample wide at an odd x, with two 15-bit
-       9/7 components. Byte 132, the first header byte of packet l0 r1 c0
-       p0, is 0xF0 against 0xEB, and the tile is 510 bytes against 478.
-       The faulty blocks are one coefficient wide, the scheduler fault
-       given for ``random_style_s2``.
+     - Tile ``c17_0.t0`` is one sample wide at an odd x, with two 15-bit 9/7
+       components. Its blocks one coefficient wide were fetched with packed
+       rows while the lane read a row a beat, so they were coded from the
+       wrong words. The scheduler now fetches such blocks one beat a row
+       (``cbsched_narrow_s21``), and the tile is 477 bytes and no longer
+       differs from the model. ffmpeg refuses the image (not implemented),
+       so the 9/7 check has no decoder result, and the test fails there.
    * - ``constrained_s26`` (``make regress``)
-     - Component 2 of tile ``c26_0.t0`` (RCT, 7-bit signed, reset and
-       terminate-all) codes far more bit-planes than the model. Byte 3005,
-       the first byte of packet l0 r0 c2 p0, is 0xE0 against 0xE7, and its
-       tile-part is 11,320 bytes against 1,807. Every block of that
-       component is one or two coefficients wide, the scheduler fault given
-       for ``random_style_s2``.
+     - Image ``c26_0``, whose component 2 has blocks one or two coefficients
+       wide, now passes with the scheduler's fix. The next image, ``c26_1``
+       (5/3 with RCT, 9-bit unsigned, six tiles, styles 0x2E, 0x13 and
+       0x00), is refused by both ffmpeg and OpenJPEG. Its cause has not
+       been examined.
    * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``,
        ``s16``, ``s18`` to ``s24``, ``small_constrained_s3`` to ``s5``
        (``make regress``)
@@ -93,41 +80,41 @@ as known issues instead of failures. Each is given with its reason.
        status within 2,000,000 cycles before the rate stage was rebuilt.
        Not run again.
    * - ``perf_lossy``, ``perf_cb32`` (``make perf``)
-     - The 9/7 target tiles with sixteen budgeted layers complete no tile:
-       tile 0 stayed in the rate stage for more than 4,266,000 clocks
-       (64 x 64 blocks) and 2,816,000 clocks (32 x 32 blocks) before the
-       runs were stopped (section 3). A slow search cannot yet be told from
-       a stop.
-   * - ``output_hold``
-     - No lane writes while a codestream write response is held, although
-       nothing in the port B write path holds the lanes. The tile in the
-       packet stage keeps its slot until its last response, and in this
-       test the two tiles after it are already coded when its output
-       starts. The fourth tile is fetched only when the first tile's slot
-       is freed, and it is coded before the packet stage of the second tile
-       issues its first burst. Every tile matches the model and both
-       decoders.
+     - On commit c98c4fb the 9/7 target tiles with sixteen budgeted layers
+       completed no tile: tile 0 stayed in the rate stage for more than
+       4,266,000 clocks (64 x 64 blocks) and 2,816,000 clocks (32 x 32
+       blocks) before the runs were stopped (section 3). Neither was run on
+       this revision's rate stage.
    * - Mutant M21
-     - Believed equivalent (``across`` is read only under a set bit of
-       ``down``, which is cleared in the same clock), but the eqy proof did
-       not finish. The two waivers are taken by M01 and M31.
-   * - Mutant M37
-     - Survives. The mutated line drives only the bound checker's
-       end-of-tile check that every fill record was applied, which no
-       passing test can trip.
+     - Survives and is believed equivalent (``across`` is read only under a
+       set bit of ``down``, which is cleared in the same clock).
+       ``make equiv-M21`` proved every partition but ``product``, which abc
+       pdr had not closed after 25 minutes, so it is not a proof. The two
+       waivers are taken by M01 and M31.
    * - Mutant M38
      - Survives and is believed equivalent. The depth of a component beyond
        the job's count is compared only with the main header's copy, which
-       is set by the same line, and a change of the component count is
-       refused either way. eqy was not run, and both waivers are used.
+       is set by the same line. ``make equiv-M38`` proved 3,471 of 3,772
+       partitions of ``hd_ctrl_check``, none failing and the SIZ comparison
+       among them, before it was stopped after 35 minutes.
    * - ``coverage_points`` (``make coverage``)
-     - 113 of the 127 cover point bins are hit in the CI run. The three ROI
-       bins (shift zero, shift equal to the largest Mb, 50 planes), sixteen
-       layers and the budgeted-layer crosses, five crosses of progression
-       and tile-part split, one component with MCT and 1-bit signed samples
-       are drawn only by seeds of ``make regress``. ``corner_roi_planes``
-       uses a shift of 31, the register's largest, so no test reaches
-       Mb + s = 50.
+     - ``cover_directed`` holds the jobs for the sixteen-layer, budgeted-layer,
+       progression and tile-part bins, and stops at its sixteen-layer tile,
+       so those bins are missed in the CI run. The figures of this revision
+       are in the README.
+   * - ``lossy_accuracy``, ``model_lossy_accuracy``
+     - Tile ``lossy_0`` (three 16-bit components, ICT, steps a quarter LSB at
+       the band gain) misses the 0.2 dB rule by 0.072 dB on component 1
+       (106.196 dB against the double model's 106.467 dB). About 1% of the
+       specified fixed-point indices lie one step from the double
+       quantizer's, where the double model's error is only 0.1 to 0.24
+       square LSB. The encoder matches the model byte for byte.
+   * - ``cover_directed``
+     - Tile ``cover_layers_16.t0`` (20 x 20, one 8-bit component, two
+       levels, 8 x 8 blocks, sixteen layers, no budgets) gives no status
+       within its job limit, after four earlier jobs matched the model. No
+       byte differs; the tile never completes. The stage that stops is not
+       yet found.
 
 2. Features Not Built
 =====================
@@ -258,23 +245,17 @@ yet.
   placed wires. Hold slack before placement is negative in every unit but
   ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
   after placement.
-* ``.ci/run`` does not fit in 50 minutes on two cores, the best of two
-  attempts. From a clean clone on eight cores the last run took 34.2
-  minutes and 130 CPU-minutes (``make ci`` prints each stage): lint,
-  elaboration and proofs 19 CPU-minutes, mutants 41, tests 71 and the
-  coverage report under one. Two cores therefore need at least 65 minutes.
-  An earlier run of the same lists took 143 CPU-minutes, 44 of its 78 test
-  CPU-minutes in builds.
-  The largest single items are the 16-coder top-level build with coverage
-  and checkers (24 CPU-minutes), the 4-coder build (9) and the mutants whose
-  test is a whole folder (M37, M38, M39, whose test is now ``ctrl_regs``,
-  and the waived M01, 20 CPU-minutes together). The first attempt added ccache and overlapped builds with
-  runs; the second shared one pool of cores between builds and runs, moved
-  the smoke testbench and duplicate top-level seeds to ``make regress``,
-  and left lane lines out of top-level coverage. Hierarchical Verilation of
-  the lane is refused by Verilator 5.052 at interface ports, ``OPT_FAST=-O1``
-  cut a lane build by 18% but slowed its runs by 17%, and
-  ``--output-split 100000`` made the build 12% slower.
+* ``.ci/run`` from a clean clone on eight cores took 32.5 minutes of stages
+  and 108 CPU-minutes on this revision (``make ci`` prints each stage): lint,
+  elaboration and proofs 13 CPU-minutes, mutants 27, tests 67 and the
+  coverage report under one, within the 150 CPU-minute limit. Other runs
+  shared the machine. It was not run on two cores.
+* Cover point bins: 113 of 127 are hit in the CI run (``make coverage``).
+  The missed bins are the three ROI bins, the sixteen-layer and
+  budgeted-layer crosses, five crosses of progression and tile-part split,
+  one component with MCT and 1-bit signed samples. ``cover_directed``
+  holds a job for each, but it stops at its sixteen-layer tile, and the
+  runner keeps no coverage of a failing test.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.
