@@ -255,7 +255,7 @@ yet.
   budgeted-layer crosses, five crosses of progression and tile-part split,
   one component with MCT and 1-bit signed samples. ``cover_directed``
   holds a job for each, but it stops at its sixteen-layer tile, and the
-  runner keeps no coverage of a failing test.
+  bins of the jobs it completed before the stop were not counted either.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.
