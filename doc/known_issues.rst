@@ -83,8 +83,12 @@ as known issues instead of failures. Each is given with its reason.
      - On commit c98c4fb the 9/7 target tiles with sixteen budgeted layers
        completed no tile: tile 0 stayed in the rate stage for more than
        4,266,000 clocks (64 x 64 blocks) and 2,816,000 clocks (32 x 32
-       blocks) before the runs were stopped (section 3). Neither was run on
-       this revision's rate stage.
+       blocks) before the runs were stopped (section 3). One ``perf_lossy``
+       run with this revision's rate stage was seen, not to its end: tile 0
+       entered the rate stage at clock 233,799 and had not left it at clock
+       1,750,019. Like ``cover_directed``, it
+       has sixteen layers, so a fault common to sixteen layers is
+       suspected but not shown. ``perf_cb32`` was not run.
    * - Mutant M21
      - Survives and is believed equivalent (``across`` is read only under a
        set bit of ``down``, which is cleared in the same clock).

@@ -109,8 +109,8 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 The target-tile figures come from testbench-made 256 x 256 three-component
 12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
 latency, four tiles a run, with the tile period taken over tiles 2 to 4.
-No `make perf` case was run on this revision. The rows below name the
-commit each was measured on: 375fdc6 came before the packet stage's
+Only one `make perf` case was seen with this revision's rate stage,
+`perf_lossy`, and not to its end. The other rows name the commit each was measured on: 375fdc6 came before the packet stage's
 read-ahead, and both it and c98c4fb came before the rate stage's canonical
 sweeps and bounded fill steps and the coder's stripe preload. The 5/3 tiles
 average 10.9 context-decision pairs a sample and the 9/7 tiles 10.1. The
@@ -125,7 +125,7 @@ packet-stage read, and from there to its last codestream write response.
 | MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) on commit 375fdc6 | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 4,500,000 clocks on commit c98c4fb (run stopped), missed; not run on this revision | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 4,500,000 clocks on commit c98c4fb (run stopped), missed; with this revision's rate stage tile 0 was still in the rate stage 1,516,000 clocks after entering it when the run was last seen, missed | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | no tile completed in 3,000,000 clocks on commit c98c4fb (run stopped), missed; not run on this revision | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample on commit 375fdc6, with the packet stage at 19,094 clocks a tile | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 47,058 (33,463 in bisection), against 195,956 before the canonical sweeps | `make test T=t2_budget_s15` |
