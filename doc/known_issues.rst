@@ -287,6 +287,14 @@ yet.
   did not finish on a loaded machine. Before the change it had +2.104 ns of
   setup slack at the slow corner, and the largest new product is the
   vertical scaling multiply, 32 x 26 bits in one stage.
+* ``hd_rate`` on this revision computes fill step 1's byte bound in one
+  clock. A synthesis of that form missed 64 MHz by 12.99 ns at the slow
+  corner; a version that registers the bound over five steps met it at
+  +0.565 ns with 228,282 cells and 36,847 flops (``make synth U=rate``),
+  about 8,400 cells more than before the rebuild and far over the 90,000
+  cells and 15,000 flops of the budget. That registered version passed the
+  t2 tests but is not on this revision, because its CI run could not be
+  made in time.
 * SRAM macro area is over budget (``make memories``): 78.37 mm² and 733
   macros in the default build against 45 mm². A lane holds 2.17 mm² against
   1.5 mm², most of it the coefficient banks of ``hd_bpc`` (eight banks of
