@@ -53,8 +53,29 @@ module hd_t2_coder_chk
   a_idle_quiet :
   assert property (idle |-> !out_valid && !clearing);
 
-  a_clear_blocks :
-  assert property (clearing |-> !in_ready);
+  // nodes are started afresh by the layout walk, never cleared
+  a_no_clearing :
+  assert property (!clearing);
+
+  // Every layout step of a tile comes before its first marking or coding
+  // step, because a layout step at a node's first block starts the node
+  // afresh.
+  logic coded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      coded <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      if (in_op == COP_CLEAR) begin
+        coded <= 1'b0;
+      end else if (in_op inside {COP_MARK, COP_CODE}) begin
+        coded <= 1'b1;
+      end
+    end
+  end
+
+  a_layout_first :
+  assert property (in_valid && in_ready && in_op == COP_LAYOUT |-> !coded);
 
   // ---------------------------------------------------------------------------
   // Stuffing over the header byte stream
@@ -101,3 +122,76 @@ module hd_t2_coder_chk
   assert property (out_valid |-> beat_ok);
 
 endmodule
+
+// =============================================================================
+// hd_t2_level_chk
+// Assertions on one tag-tree level: node range, bank ports, narrowed word
+// =============================================================================
+
+module hd_t2_level_chk
+  import hd_pkg::*;
+  import hd_t2_pkg::*;
+#(
+    parameter int unsigned LEVEL = 0,
+    parameter int unsigned NODES = 1
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          flush,
+    input logic                          held_active,
+    input logic         [    NODE_W-1:0] held_addr,
+    input logic                          held_code_zbp,
+    input logic         [ZBP_VALUE_W-1:0] zbp_value,
+    input logic         [ZBP_VALUE_W-1:0] zbp_out,
+    input logic                          rd_need,
+    input logic         [    NODE_W-1:0] rd_addr,
+    input logic                          wb_valid,
+    input logic                          wb_now,
+    input logic                          wb_defer,
+    input logic         [    NODE_W-1:0] wb_addr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || flush);
+
+  // the band's nodes of this level lie inside its memory
+  a_node_range :
+  assert property (held_active |-> 32'(held_addr) < NODES);
+
+  // A write-back that waits is written in the next clock, before another
+  // one waits and before its node is read again. The leaf level never waits.
+  a_wait_one :
+  assert property (wb_defer |-> !wb_valid || wb_now);
+  a_wait_unread :
+  assert property (wb_valid && rd_need |-> rd_addr != wb_addr);
+  a_leaf_no_wait :
+  assert property (LEVEL != 0 || !wb_defer);
+
+  // The zero bit-plane tree is laid out before any coding, so a coded node
+  // has a value and ends known at it: its lower bound need not be stored.
+  a_zbp_laid_out :
+  assert property (held_active && held_code_zbp |-> zbp_value != ZBP_NONE && zbp_out == zbp_value);
+
+endmodule
+
+bind hd_t2_level hd_t2_level_chk #(
+    .LEVEL(LEVEL),
+    .NODES(NODES)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .held_active  (held_active),
+    .held_addr    (held.addr[LEVEL]),
+    .held_code_zbp(held.code_zbp),
+    .zbp_value    (node.zbp_value),
+    .zbp_out      (zbp_out),
+    .rd_need      (rd_need),
+    .rd_addr      (in.addr[LEVEL]),
+    .wb_valid     (wb_valid),
+    .wb_now       (wb_now),
+    .wb_defer     (wb_defer),
+    .wb_addr      (wb_addr)
+);

@@ -22,32 +22,52 @@ module hd_t2_coder
   localparam int unsigned FIELD_W = 40;
   localparam int unsigned BEAT_W = HEAD_W + SEGS_BEAT * FIELD_W;
   localparam int unsigned BEAT_LEN_W = $clog2(BEAT_W + 1);
-  localparam int unsigned CLEAR_DEPTH = BLOCKS_MAX;
   localparam int unsigned TAG_W = TRIAL ? TRIAL_W : 1;
 
+  // Level k of a precinct-band of n leaves holds at most floor(2 n / (2^k + 1))
+  // nodes, the bound being met by a band of 2^(k-1) + 1 blocks in one row. A
+  // precinct-band whose leaves start at B starts its level-k nodes at
+  // floor(B F_k / 2^24), with F_k that ratio rounded up, so no two bands
+  // overlap in any level.
+  localparam int unsigned NODE_SHIFT = 24;
 
+  function automatic longint unsigned node_factor(input int unsigned level);
+    longint unsigned scale;
+    scale = longint'(1) << NODE_SHIFT;
+    if (level == 0) return scale;
+    return (2 * scale + (longint'(1) << level)) / ((longint'(1) << level) + 1);
+  endfunction
+
+  function automatic int unsigned level_nodes(input int unsigned level);
+    return int'((longint'(BLOCKS_MAX) * node_factor(level)) >> NODE_SHIFT);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pipeline control
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     ST_IDLE,
-    ST_CLEAR,
     ST_RUN
   } state_e;
 
-  state_e                           state;
-  logic                             advance;
-  logic                             clearing;
-  logic   [$clog2(CLEAR_DEPTH)-1:0] clear_addr;
-  logic                             tree_busy;
-  logic   [              TAG_W-1:0] trial_number;
-  logic                             accept;
+  state_e             state;
+  logic               advance;
+  // Nodes are never cleared: a layout step at the first block of a node
+  // starts it afresh. The signal stays for the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               clearing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               tree_busy;
+  logic   [TAG_W-1:0] trial_number;
+  logic               accept;
+
+  assign clearing = 1'b0;
 
   // A clear or a new trial waits for the tree levels to empty, because the
-  // operations still in them read and stamp nodes with the trial number.
-  assign in.ready = advance && !clearing && !((in.op inside {COP_CLEAR, COP_TRIAL}) && tree_busy);
+  // operations still in them read and stamp nodes with the trial number, and
+  // a clear drops the node each level holds.
+  assign in.ready = advance && !((in.op inside {COP_CLEAR, COP_TRIAL}) && tree_busy);
   assign accept   = in.valid && in.ready;
 
   // ---------------------------------------------------------------------------
@@ -86,7 +106,7 @@ module hd_t2_coder
   // level bases by constant multiplies of the leaf base
   always_comb begin
     for (int k = 0; k < int'(LEVELS); k++) begin
-      band_bases[k] = NODE_W'((longint'(in.base) * level_factor(k)) >> LEVEL_SHIFT);
+      band_bases[k] = NODE_W'((longint'(in.base) * node_factor(k)) >> NODE_SHIFT);
     end
   end
 
@@ -131,7 +151,21 @@ module hd_t2_coder
 
   logic a_valid;
   hd_coder_tree_t a_stage;
+  logic [LEVELS-1:0] a_fresh;
+  logic [LEVELS-1:0] in_fresh;
   hd_coder_beat_t in_beat;
+
+  // A layout walk visits the blocks of a band in raster order, once a tile
+  // before any other walk, so its step at a node's first block, whose
+  // coordinates are multiples of the node size, is the node's first step of
+  // the tile.
+  always_comb begin
+    for (int k = 0; k < int'(LEVELS); k++) begin
+      in_fresh[k] = (in.op == COP_LAYOUT) &&
+                    ((in.x & ((CELL_W'(1) << k) - 1'b1)) == '0) &&
+                    ((in.y & ((CELL_W'(1) << k) - 1'b1)) == '0);
+    end
+  end
 
   always_comb begin
     in_beat.op          = in.op;
@@ -157,7 +191,9 @@ module hd_t2_coder
     if (!rst_n || flush) begin
       a_valid <= 1'b0;
       a_stage <= '0;
+      a_fresh <= '0;
     end else if (advance) begin
+      a_fresh           <= accept ? in_fresh : '0;
       a_valid           <= accept && (in.op != COP_CLEAR) && (in.op != COP_BAND);
       a_stage           <= '0;
       a_stage.beat      <= in_beat;
@@ -177,54 +213,52 @@ module hd_t2_coder
   // stage[k] holds the contribution whose level-k node is being read
   logic [LEVELS:0] stage_valid;
   hd_coder_tree_t [LEVELS:0] stage;
+  // the leaf level's flags end there
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LEVELS:0][LEVELS-1:0] stage_fresh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic clear_now;
 
   assign stage_valid[LEVELS] = a_valid;
   assign stage[LEVELS]       = a_stage;
+  assign stage_fresh[LEVELS] = a_fresh;
+  assign clear_now           = accept && in.op == COP_CLEAR;
 
   for (genvar k = LEVELS - 1; k >= 0; k--) begin : g_level
     hd_t2_level #(
-        .LEVEL(k),
-        .TRIAL(TRIAL)
+        .LEVEL (k),
+        .NODES (level_nodes(k)),
+        .LEVELS(LEVELS),
+        .TRIAL (TRIAL)
     ) u_level (
         .clk         (clk),
         .rst_n       (rst_n),
         .flush       (flush),
         .advance     (advance),
-        .clearing    (clearing),
-        .clear_addr  (clear_addr),
+        .clear       (clear_now),
         .trial_number(trial_number),
         .in_valid    (stage_valid[k+1]),
         .in          (stage[k+1]),
+        .in_fresh    (stage_fresh[k+1]),
         .out_valid   (stage_valid[k]),
-        .out         (stage[k])
+        .out         (stage[k]),
+        .out_fresh   (stage_fresh[k])
     );
   end
 
   assign tree_busy = a_valid || (|stage_valid[LEVELS-1:0]);
 
   // ---------------------------------------------------------------------------
-  // Node clear and trial number
+  // Trial number
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      clearing     <= 1'b0;
-      clear_addr   <= '0;
       trial_number <= '0;
-    end else begin
-      if (accept && in.op == COP_CLEAR) begin
-        clearing     <= 1'b1;
-        clear_addr   <= '0;
-        trial_number <= '0;
-      end else if (clearing) begin
-        clear_addr <= clear_addr + 1'b1;
-        if (clear_addr == ($clog2(CLEAR_DEPTH))'(CLEAR_DEPTH - 1)) begin
-          clearing <= 1'b0;
-        end
-      end
-      if (accept && in.op == COP_TRIAL) begin
-        trial_number <= trial_number + 1'b1;
-      end
+    end else if (accept && in.op == COP_CLEAR) begin
+      trial_number <= '0;
+    end else if (accept && in.op == COP_TRIAL) begin
+      trial_number <= trial_number + 1'b1;
     end
   end
 
@@ -439,8 +473,7 @@ module hd_t2_coder
       .busy       (pack_busy)
   );
 
-  assign state = clearing ? ST_CLEAR :
-                 (tree_busy || leaf_valid || h_valid || g1_valid || g2_valid || pack_busy) ?
+  assign state = (tree_busy || leaf_valid || h_valid || g1_valid || g2_valid || pack_busy) ?
                  ST_RUN :
                  ST_IDLE;
   assign out.idle = state == ST_IDLE;

@@ -7,93 +7,219 @@ module hd_t2_level
   import hd_pkg::*;
   import hd_t2_pkg::*;
 #(
-    parameter  int unsigned LEVEL = 0,
-    parameter  bit          TRIAL = 1'b0,
-    localparam int unsigned TAG_W = TRIAL ? TRIAL_W : 1
+    parameter  int unsigned LEVEL  = 0,
+    // nodes of this level, at most one address beyond the last node
+    parameter  int unsigned NODES  = 1,
+    parameter  int unsigned LEVELS = TREE_LEVELS,
+    parameter  bit          TRIAL  = 1'b0,
+    localparam int unsigned TAG_W  = TRIAL ? TRIAL_W : 1
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    flush,
-    input  logic                                    advance,
-    input  logic                                    clearing,
-    input  logic           [$clog2(BLOCKS_MAX)-1:0] clear_addr,
-    input  logic           [             TAG_W-1:0] trial_number,
-    input  logic                                    in_valid,
-    input  hd_coder_tree_t                          in,
-    output logic                                    out_valid,
-    output hd_coder_tree_t                          out
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           flush,
+    input  logic                           advance,
+    // a clear drops the cached node, whose tile has ended
+    input  logic                           clear,
+    input  logic           [    TAG_W-1:0] trial_number,
+    input  logic                           in_valid,
+    input  hd_coder_tree_t                 in,
+    // per level: a layout step at the first block of the node, which starts
+    // the node afresh
+    input  logic           [   LEVELS-1:0] in_fresh,
+    output logic                           out_valid,
+    output hd_coder_tree_t                 out,
+    output logic           [   LEVELS-1:0] out_fresh
 );
 
-  localparam int unsigned DEPTH = level_depth(LEVEL);
-  localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
   localparam logic [ZBP_VALUE_W-1:0] ZBP_THRESHOLD = ZBP_NONE;
 
-  // Committed node word, and with TRIAL a trial copy and its tag
+  // ---------------------------------------------------------------------------
+  // Node word
+  // ---------------------------------------------------------------------------
+
+  // The zero bit-plane tree is coded to the end on first inclusion, so its
+  // lower bound is zero before the node is known and its value after: only
+  // the known flag is stored.
+  typedef struct packed {
+    logic [ZBP_VALUE_W-1:0]  zbp_value;
+    logic                    zbp_known;
+    logic [INCL_VALUE_W-1:0] incl_value;
+    logic [INCL_VALUE_W-1:0] incl_low;
+    logic                    incl_known;
+  } node_store_t;
+
+  // A trial never lays out, so its copy holds what marking and coding change
+  typedef struct packed {
+    logic                    zbp_known;
+    logic [INCL_VALUE_W-1:0] incl_value;
+    logic [INCL_VALUE_W-1:0] incl_low;
+    logic                    incl_known;
+  } trial_store_t;
+
+  localparam int unsigned NODE_S_W = $bits(node_store_t);
+  localparam int unsigned TRIAL_S_W = $bits(trial_store_t);
+  localparam int unsigned WORD_W = TRIAL ? TAG_W + TRIAL_S_W + NODE_S_W : NODE_S_W;
+
   typedef struct packed {
     logic [TAG_W-1:0] tag;
-    hd_node_t         trial;
-    hd_node_t         node;
-  } node_word_t;
+    trial_store_t     trial;
+    node_store_t      node;
+  } word_t;
 
-  logic                            rd_en;
-  logic           [RAM_ADDR_W-1:0] rd_addr;
-  node_word_t                      rd_data;
-  logic                            wr_en;
-  logic           [RAM_ADDR_W-1:0] wr_addr;
-  node_word_t                      wr_data;
-  logic                            fwd_valid;
-  logic           [RAM_ADDR_W-1:0] fwd_addr;
-  node_word_t                      fwd_data;
-  logic                            held_valid;
-  hd_coder_tree_t                  held;
-  node_word_t                      word;
-  hd_node_t                        node;
-  hd_node_t                        node_new;
-  logic                            active;
-  logic                            use_trial;
-  hd_coder_tree_t                  next;
+  function automatic logic [WORD_W-1:0] pack_word(input word_t w);
+    if (TRIAL) return WORD_W'({w.tag, w.trial, w.node});
+    return WORD_W'(w.node);
+  endfunction
 
-  // The read of this level is issued as the contribution enters the stage.
-  assign rd_en   = advance;
-  assign rd_addr = RAM_ADDR_W'(in.addr[LEVEL]);
+  function automatic word_t unpack_word(input logic [WORD_W-1:0] bits);
+    word_t w;
+    w.node = bits[NODE_S_W-1:0];
+    if (TRIAL) begin
+      {w.tag, w.trial} = (TAG_W + TRIAL_S_W)'(bits >> NODE_S_W);
+    end else begin
+      w.tag   = '0;
+      w.trial = '0;
+    end
+    return w;
+  endfunction
 
-  hd_ram_2p #(
-      .WIDTH($bits(node_word_t)),
-      .DEPTH(DEPTH)
-  ) u_nodes (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr),
-      .wr_data(wr_data),
-      .wr_mask('1)
-  );
+  function automatic hd_node_t expand(input node_store_t s);
+    hd_node_t n;
+    n.zbp_value  = s.zbp_value;
+    n.zbp_low    = s.zbp_known ? s.zbp_value : '0;
+    n.zbp_known  = s.zbp_known;
+    n.incl_value = s.incl_value;
+    n.incl_low   = s.incl_low;
+    n.incl_known = s.incl_known;
+    return n;
+  endfunction
+
+  // the zero bit-plane lower bound is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic node_store_t narrow(input hd_node_t n);
+    node_store_t s;
+    s.zbp_value  = n.zbp_value;
+    s.zbp_known  = n.zbp_known;
+    s.incl_value = n.incl_value;
+    s.incl_low   = n.incl_low;
+    s.incl_known = n.incl_known;
+    return s;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Two one-port banks by address parity
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned BANK_DEPTH = (NODES + 1) / 2;
+  localparam int unsigned BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+
+  logic [1:0]             bank_en;
+  logic [1:0]             bank_we;
+  logic [1:0][BANK_W-1:0] bank_addr;
+  logic [1:0][WORD_W-1:0] bank_wdata;
+  logic [1:0][WORD_W-1:0] bank_rdata;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    hd_ram_1p #(
+        .WIDTH (WORD_W),
+        .DEPTH (BANK_DEPTH),
+        .MASKED(1'b0)
+    ) u_nodes (
+        .clk  (clk),
+        .en   (bank_en[b]),
+        .we   (bank_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(bank_wdata[b]),
+        .wmask('1),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage register
+  // ---------------------------------------------------------------------------
+
+  logic                     held_valid;
+  hd_coder_tree_t           held;
+  logic      [LEVELS-1:0] held_fresh;
+  // the held step's node was read from its bank in the clock before
+  logic                     held_read;
+
+  logic                     held_active;
+  logic                     in_active;
+
+  // the leaf level is on every path
+  if (LEVEL == 0) begin : g_leaf
+    assign held_active = held_valid;
+    assign in_active   = in_valid;
+  end else begin : g_upper
+    assign held_active = held_valid && (held.top >= LEVEL_W'(LEVEL));
+    assign in_active   = in_valid && (in.top >= LEVEL_W'(LEVEL));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cached node
+  // ---------------------------------------------------------------------------
+
+  // The node of the last step that used this level stays in a register until
+  // a step of another node comes, and only then is it written back. Upper
+  // levels keep it over idle clocks; the leaf level writes it back as soon as
+  // the next clock brings no step of it.
+  logic                  cur_valid;
+  logic [    NODE_W-1:0] cur_addr;
+  logic [    WORD_W-1:0] cur_word;
+
+  // A write-back that meets a read of its bank waits one clock here.
+  logic                  wb_valid;
+  logic [    NODE_W-1:0] wb_addr;
+  logic [    WORD_W-1:0] wb_word;
+
+  word_t                 word;
+  word_t                 word_new;
+  hd_node_t              node;
+  hd_node_t              node_new;
+  logic                  use_trial;
+  logic                  changes;
+  hd_coder_tree_t        next;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       held_valid <= 1'b0;
       held       <= '0;
+      held_fresh <= '0;
     end else if (advance) begin
       held_valid <= in_valid;
       held       <= in;
+      held_fresh <= in_fresh;
     end
   end
 
-  // The previous contribution's write lands in the clock this one is read,
-  // and the macro returns the old word, so the written word is forwarded.
-  assign word = (fwd_valid && fwd_addr == RAM_ADDR_W'(held.addr[LEVEL])) ? fwd_data : rd_data;
-  // the leaf level is on every path
-  if (LEVEL == 0) begin : g_leaf
-    assign active = held_valid;
-  end else begin : g_upper
-    assign active = held_valid && (held.top >= LEVEL_W'(LEVEL));
+  // Word of the held step: from its bank or from the cache
+  always_comb begin
+    word = unpack_word(held_read ? bank_rdata[held.addr[LEVEL][0]] : cur_word);
+    if (held_fresh[LEVEL]) begin
+      word       = '0;
+      word.node  = narrow(NODE_CLEAR);
+    end
   end
-  assign use_trial = TRIAL && held.beat.trial && (word.tag == trial_number);
-  assign node = use_trial ? word.trial : word.node;
 
-  // tag-tree step of both trees
+  assign use_trial = TRIAL && held.beat.trial && (word.tag == trial_number);
+  always_comb begin
+    node = expand(word.node);
+    if (use_trial) begin
+      node.zbp_known  = word.trial.zbp_known;
+      node.zbp_low    = word.trial.zbp_known ? word.node.zbp_value : '0;
+      node.incl_value = word.trial.incl_value;
+      node.incl_low   = word.trial.incl_low;
+      node.incl_known = word.trial.incl_known;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag-tree step of both trees
+  // ---------------------------------------------------------------------------
+
   logic [INCL_VALUE_W-1:0] incl_threshold;
   logic [INCL_VALUE_W-1:0] incl_low;
   logic [INCL_VALUE_W-1:0] incl_stop;
@@ -137,52 +263,130 @@ module hd_t2_level
     end
 
     next = held;
-    if (active && held.code_incl) begin
+    if (held_active && held.code_incl) begin
       next.incl_low = incl_out;
       next.incl_bits = (held.incl_bits << (incl_zeros + INCL_VALUE_W'(incl_one))) |
                        INCL_BITS_W'(incl_one);
       next.incl_len = held.incl_len + 6'(incl_zeros) + 6'(incl_one);
     end
-    if (active && held.code_zbp) begin
+    if (held_active && held.code_zbp) begin
       next.zbp_low = zbp_out;
       next.zbp_bits = (held.zbp_bits << (zbp_zeros + ZBP_VALUE_W'(zbp_one))) | ZBP_BITS_W'(zbp_one);
       next.zbp_len = held.zbp_len + 7'(zbp_zeros) + 7'(zbp_one);
     end
   end
 
+  // A trial writes its copy, tagged with the trial number; a layout, which a
+  // trial never is, and every other step write the committed node.
+  assign changes = held.layout || held.mark || held.code_incl;
+
   always_comb begin
-    wr_en   = 1'b0;
-    wr_addr = RAM_ADDR_W'(held.addr[LEVEL]);
-    wr_data = word;
-    if (clearing) begin
-      wr_en        = {1'b0, clear_addr} < ($clog2(BLOCKS_MAX) + 1)'(DEPTH);
-      wr_addr      = RAM_ADDR_W'(clear_addr);
-      wr_data      = '0;
-      wr_data.node = NODE_CLEAR;
-    end else if (advance && active && (held.layout || held.mark || held.code_incl)) begin
-      wr_en = 1'b1;
-      if (TRIAL && held.beat.trial) begin
-        wr_data.tag   = trial_number;
-        wr_data.trial = node_new;
+    word_new = word;
+    if (changes) begin
+      if (TRIAL && held.beat.trial && !held.layout) begin
+        word_new.tag              = trial_number;
+        word_new.trial.zbp_known  = node_new.zbp_known;
+        word_new.trial.incl_value = node_new.incl_value;
+        word_new.trial.incl_low   = node_new.incl_low;
+        word_new.trial.incl_known = node_new.incl_known;
       end else begin
-        wr_data.node = node_new;
+        word_new.node = narrow(node_new);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reads and write-backs
+  // ---------------------------------------------------------------------------
+
+  // The node in hand after this clock
+  logic              eff_valid;
+  logic [NODE_W-1:0] eff_addr;
+  logic [WORD_W-1:0] eff_word;
+  logic              in_hit;
+  logic              rd_need;
+  logic              rd_bank;
+  logic              leave;
+  logic              leave_bank;
+  logic              leave_now;
+  logic              wb_now;
+  logic              wb_defer;
+
+  assign eff_valid = held_active || cur_valid;
+  assign eff_addr  = held_active ? held.addr[LEVEL] : cur_addr;
+  assign eff_word  = held_active ? pack_word(word_new) : cur_word;
+
+  assign in_hit    = in_active && eff_valid && (in.addr[LEVEL] == eff_addr);
+  assign rd_need   = advance && in_active && !in_hit;
+  assign rd_bank   = in.addr[LEVEL][0];
+
+  // The node in hand is written back when a step of another node comes and,
+  // at the leaf level, also when no step comes.
+  if (LEVEL == 0) begin : g_leave_leaf
+    assign leave = advance && eff_valid && !in_hit;
+  end else begin : g_leave_upper
+    assign leave = advance && eff_valid && rd_need;
+  end
+  assign leave_bank = eff_addr[0];
+
+  // A read takes its bank first; the waiting write-back goes next, and a new
+  // write-back whose bank is taken waits.
+  assign wb_now    = advance && wb_valid && !(rd_need && rd_bank == wb_addr[0]);
+  assign leave_now = leave && !(rd_need && rd_bank == leave_bank) &&
+                     !(wb_now && wb_addr[0] == leave_bank);
+  assign wb_defer  = leave && !leave_now;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_en[b]    = 1'b0;
+      bank_we[b]    = 1'b0;
+      bank_addr[b]  = BANK_W'(in.addr[LEVEL] >> 1);
+      bank_wdata[b] = eff_word;
+      if (rd_need && rd_bank == 1'(b)) begin
+        bank_en[b] = 1'b1;
+      end else if (wb_now && wb_addr[0] == 1'(b)) begin
+        bank_en[b]    = 1'b1;
+        bank_we[b]    = 1'b1;
+        bank_addr[b]  = BANK_W'(wb_addr >> 1);
+        bank_wdata[b] = wb_word;
+      end else if (leave_now && leave_bank == 1'(b)) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = BANK_W'(eff_addr >> 1);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || clearing) begin
-      fwd_valid <= 1'b0;
-      fwd_addr  <= '0;
-      fwd_data  <= '0;
-    end else if (wr_en) begin
-      fwd_valid <= 1'b1;
-      fwd_addr  <= wr_addr;
-      fwd_data  <= wr_data;
+    if (!rst_n || flush) begin
+      held_read <= 1'b0;
+      cur_valid <= 1'b0;
+      cur_addr  <= '0;
+      cur_word  <= '0;
+      wb_valid  <= 1'b0;
+      wb_addr   <= '0;
+      wb_word   <= '0;
+    end else if (advance) begin
+      held_read <= rd_need;
+      if (clear || leave) begin
+        cur_valid <= 1'b0;
+      end else if (held_active) begin
+        cur_valid <= 1'b1;
+        cur_addr  <= held.addr[LEVEL];
+        cur_word  <= pack_word(word_new);
+      end
+      if (wb_defer) begin
+        wb_valid <= 1'b1;
+        wb_addr  <= eff_addr;
+        wb_word  <= eff_word;
+      end else if (wb_now) begin
+        wb_valid <= 1'b0;
+      end
     end
   end
 
   assign out_valid = held_valid;
   assign out       = next;
+  assign out_fresh = held_fresh;
 
 endmodule
