@@ -146,16 +146,24 @@ module hd_t2_level
   // the held step's node was read from its bank in the clock before
   logic                     held_read;
 
+  logic                     held_walk;
+  logic                     in_walk;
   logic                     held_active;
   logic                     in_active;
 
+  // Every step of a walk reads its node, whether it changes it or not, so
+  // the nodes of a level are visited in the band's raster order. Opens,
+  // closes and trials pass as idle clocks.
+  assign held_walk = held.beat.op inside {COP_LAYOUT, COP_MARK, COP_CODE};
+  assign in_walk   = in.beat.op inside {COP_LAYOUT, COP_MARK, COP_CODE};
+
   // the leaf level is on every path
   if (LEVEL == 0) begin : g_leaf
-    assign held_active = held_valid;
-    assign in_active   = in_valid;
+    assign held_active = held_valid && held_walk;
+    assign in_active   = in_valid && in_walk;
   end else begin : g_upper
-    assign held_active = held_valid && (held.top >= LEVEL_W'(LEVEL));
-    assign in_active   = in_valid && (in.top >= LEVEL_W'(LEVEL));
+    assign held_active = held_valid && held_walk && (held.top >= LEVEL_W'(LEVEL));
+    assign in_active   = in_valid && in_walk && (in.top >= LEVEL_W'(LEVEL));
   end
 
   // ---------------------------------------------------------------------------
