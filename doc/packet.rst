@@ -54,12 +54,12 @@ per-layer ``every_pass`` flags and thresholds, and then runs three steps.
    order. Each entry holds the band's code-block cell range, the precinct to
    cell shift and the index k of its first block.
 2. The block summaries are read from the pass tables, one 16-byte beat a
-   block, into the block-state memory. The node memories were cleared at the
-   end of the previous tile, one address a clock in every level, while the
-   engine waited for this one. After a reset or flush the clear runs here,
-   in parallel with the summary reads.
+   block, into the block-state memory. ``COP_CLEAR`` was sent at the end of
+   the previous tile, or is sent here after a reset or flush; it takes one
+   clock, because the tag-tree nodes are never cleared (section 3.1).
 3. Every precinct-band of the tile is walked, and the zero bit-plane value of
-   every block is carried up its tree as a running minimum.
+   every block is carried up its tree as a running minimum. This layout walk
+   starts every node of the tile afresh.
 
 1.2 Packets
 -----------
@@ -256,15 +256,16 @@ handshake of one operation a clock, and the operations are listed below.
      - Action
    * - ``COP_CLEAR``
      - none
-     - Clears every tag-tree node at tile start, one address a clock in every
-       level memory at once
+     - Starts a tile: resets the trial number and drops the node each level
+       holds, in one clock
    * - ``COP_BAND``
      - ``width``, ``height``, ``base``
      - Starts a precinct-band of ``width`` by ``height`` blocks whose leaves
        start at ``base``
    * - ``COP_LAYOUT``
      - ``x``, ``y``, ``zero_planes``
-     - Carries the block's zero bit-planes up its tree as a running minimum
+     - Carries the block's zero bit-planes up its tree as a running minimum,
+       starting each node afresh at its first block
    * - ``COP_MARK``
      - ``x``, ``y``, ``first``, ``layer``
      - Carries the layer up the inclusion tree when ``first`` is set
@@ -284,15 +285,19 @@ handshake of one operation a clock, and the operations are listed below.
      - Starts a new trial
 
 Within a band, blocks are sent in raster order, every block in every walk,
-because the coder tracks the tree rows itself. Each tree level has its own
-node memory, so one contribution a clock reads and writes every level of its
-path. The leaves of the precinct-bands of a tile occupy disjoint ranges of
-level 0 from ``base``, and the iterator places them precinct by precinct
-inside each band, so ``base`` is the band's first block index plus the
-blocks of the band before the precinct-band in that order. Level k of a
-precinct-band of n leaves holds at most floor(n (2/3)^k) nodes, because a
-level of one node is the top, so level k starts at floor(``base`` (2/3)^k)
-and no two precinct-bands overlap. A packet is sent as a
+because the coder tracks the tree rows itself and its node memories rely on
+that order (section 3.1). Each tree level has its own node memory, so one
+contribution a clock reads and writes every level of its path. The leaves
+of the precinct-bands of a tile occupy disjoint ranges of level 0 from
+``base``, and the iterator places them precinct by precinct inside each
+band, so ``base`` is the band's first block index plus the blocks of the
+band before the precinct-band in that order. Level k >= 1 of a
+precinct-band of n leaves holds at most floor(2n / (2^k + 1)) nodes, a
+bound met by a band of 2^(k-1) + 1 blocks in one row, so level k starts at
+floor(``base`` 2 / (2^k + 1)) and no two precinct-bands overlap. Every
+``COP_LAYOUT`` of a tile comes before its first ``COP_MARK`` or
+``COP_CODE``, and the layout walk visits every block of every precinct-band
+of the tile once. A packet is sent as a
 ``COP_MARK`` walk over all bands of the precinct, then ``COP_OPEN``, then a
 ``COP_CODE`` walk when ``nonempty`` is set, then ``COP_CLOSE``. The inclusion
 bit of a tree node depends on blocks later in raster order, which is why
@@ -359,8 +364,8 @@ The fields of ``hd_t2_hdr_if`` are listed below.
 3. Header Coder
 ===============
 
-``hd_t2_coder`` takes one operation of ``hd_t2_contrib_if`` a clock and
-codes it in a pipeline of 20 register stages. The stages are listed below
+``hd_t2_coder`` takes one operation of ``hd_t2_contrib_if`` a clock, with no
+stall of its own, and codes it in a pipeline of 20 register stages. The stages are listed below
 in order.
 
 .. list-table::
@@ -374,7 +379,8 @@ in order.
      - Node address of the block at every tree level
    * - Levels 12 to 0
      - ``hd_t2_level``
-     - One tag-tree level of both trees, read, update and write back
+     - One tag-tree level of both trees: node from its bank or the level's
+       register, update, write-back of the node left
    * - Leaf
      - ``hd_t2_coder``
      - Register after level 0, whose node macro is the slowest to read
@@ -396,22 +402,56 @@ one node of every level on its path and the next contribution follows a
 clock later. The levels are placed root first, and each passes its running
 lower bound to the level below, as the tag-tree coding of T.800 B.10.2
 requires. A level above the band's top level passes the contribution on
-unchanged. The previous contribution's write reaches the memory in the
-clock the next one reads it, and the two-port macro then returns the old
-word, so every level forwards its last written word.
+unchanged. Every step of a walk, ``COP_LAYOUT``, ``COP_MARK`` or
+``COP_CODE``, visits its node whether it changes it or not, so each level
+sees its nodes in the band's raster order; opens, closes, trials and band
+starts pass as idle clocks.
 
 A node word holds the value, the lower bound and the known flag of the
-inclusion tree and of the zero bit-plane tree. ``COP_LAYOUT`` and
-``COP_MARK`` lower the values, and ``COP_CODE`` advances the lower bounds up
-to the layer for inclusion and up to the value for the zero bit-planes, which
-are coded only on first inclusion.
+inclusion tree and the value and the known flag of the zero bit-plane tree,
+18 bits. ``COP_LAYOUT`` and ``COP_MARK`` lower the values, and ``COP_CODE``
+advances the lower bounds up to the layer for inclusion and up to the value
+for the zero bit-planes, which are coded only on first inclusion. Because
+every block is laid out before any coding, a zero bit-plane node's value is
+final when it is first coded, and that coding ends with the node known at
+its value, so its lower bound is zero before and the value after and is not
+stored.
 
-The node address of level k is floor(``base`` (2/3)^k), computed at
-``COP_BAND`` by a constant multiply, plus the row and column of the block's
-ancestor. The row base of every level is kept in a register and moved by the
-level's width each time the block row crosses a node boundary of that level,
-so no multiplier is used per block. The depths of the level memories are
-listed below.
+Each level's memory is two one-port banks, one for the even node addresses
+and one for the odd. The node of the level's last step is kept in a
+register, with its updates, until a step of another node comes, and only
+then is it written back; a step of the same node takes it from the register
+and reads nothing. The leaf level also writes its node back when the next
+clock brings no step, and the upper levels keep theirs over idle clocks. A
+read is therefore issued only when a step enters a new node, in the clock
+before it reaches the level, and the node left is written back in that same
+clock.
+
+* Leaf level. Consecutive steps of a band are consecutive leaves, so the
+  read and the write-back of a clock fall in different banks, and a band or
+  walk starts after an idle clock (its ``COP_BAND``, ``COP_OPEN`` or
+  ``COP_CLOSE``).
+* Upper levels. A step enters a new node either inside a row, the next node
+  on the right and so the other bank, or at the start of a row or a band.
+  There the read and the write-back can meet in one bank, and the
+  write-back then waits one clock in a one-entry buffer. The step after
+  such an entry is always in the same node (the second block of the row or
+  the band, as a level above the leaf level exists only for bands of two
+  blocks or more), so the buffer is written in that clock, before another
+  write-back can wait and before its node can be read again.
+
+The coder never stalls for its node memories. ``hd_t2_level_chk`` asserts
+that a write-back never waits behind another, that a waiting node is never
+read and that the leaf level never waits.
+
+The node address of level k is floor(``base`` F_k / 2^24), with F_k =
+ceil(2^25 / (2^k + 1)) and F_0 = 2^24, computed at ``COP_BAND`` by a
+constant multiply, plus the row and column of the block's ancestor. The row
+base of every level is kept in a register and moved by the level's width
+each time the block row crosses a node boundary of that level, so no
+multiplier is used per block. The levels hold 10,349 nodes in all, and
+their depths are listed below; the tag-tree bound is checked for every band
+of up to 4,096 blocks.
 
 .. list-table::
    :header-rows: 1
@@ -421,11 +461,21 @@ listed below.
    * - 0
      - 4,096
    * - 1 to 4
-     - 2,730, 1,820, 1,213, 809
+     - 2,730, 1,638, 910, 481
    * - 5 to 8
-     - 539, 359, 239, 159
+     - 248, 126, 63, 31
    * - 9 to 12
-     - 106, 71, 47, 31
+     - 15, 7, 3, 1
+
+The nodes are never cleared. A ``COP_LAYOUT`` step whose block sits at a
+node's first block in raster order, column and row multiples of 2^k at
+level k, is the node's first step of the tile, and it takes the cleared
+node (values at their maximum, lower bounds zero, nothing known, trial tag
+zero) in place of the word read. ``COP_CLEAR`` only resets the trial number
+and drops the node each level holds, which belongs to the tile before. The
+clear of 4,096 addresses a tile is gone. ``hd_t2_coder_chk`` asserts that
+no ``COP_LAYOUT`` follows a ``COP_MARK`` or ``COP_CODE`` of the same tile,
+and ``hd_t2_level_chk`` that a coded zero bit-plane node has a value.
 
 3.2 Header fields
 -----------------
@@ -461,8 +511,12 @@ being packed. With ``DRY`` set the bytes are counted and never offered.
 ----------
 
 With ``TRIAL`` set, each node word also holds a trial copy and an 18-bit
-trial tag, and the coder keeps a trial number that ``COP_TRIAL`` advances
-and ``COP_CLEAR`` resets. Both operations are accepted only when the tree
+trial tag, 48 bits in all, and the coder keeps a trial number that
+``COP_TRIAL`` advances and ``COP_CLEAR`` resets. A trial never lays out, so
+the copy holds what marking and coding change: the inclusion value, lower
+bound and known flag and the zero bit-plane known flag, and the zero
+bit-plane value is always the committed one. ``COP_LAYOUT`` ignores
+``trial`` and writes the committed node. Both operations are accepted only when the tree
 levels hold no operation, because an operation in them reads and stamps node
 words with the trial number of the moment. The coder of ``hd_rate`` is built
 with it, and the coder of ``hd_t2`` without it.
@@ -713,8 +767,10 @@ table (16 + 8 bytes a pass within ``table_stride``), that the head of the
 read-ahead queue holds while it waits, and that a block step never offers a
 contribution while the engine sends an open, close or clear. ``hd_t2_coder_chk`` asserts
 the handshakes of the coder, that a clear never meets a tree operation in
-flight, and the stuffing rule over the header byte stream outside SOP and
-EPH. The trial operation is driven only through the rate stage's dry run in
+flight, that every layout step of a tile comes before its marking and
+coding, and the stuffing rule over the header byte stream outside SOP and
+EPH. ``hd_t2_level_chk``, bound to every tree level, asserts the node
+range and the bank ports of section 3.1. The trial operation is driven only through the rate stage's dry run in
 the chained tests.
 
 The testbench prints the packet stage's clocks of every tile, from the job
