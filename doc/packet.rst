@@ -816,9 +816,8 @@ tiles.
 ============
 
 ``hd_t2`` was synthesized and timed before placement at the slow corner of
-IHP SG13G2 and 64 MHz with
-``BUILD_DIR=$PWD/build/t2/syn SYNTH_JOBS=1 syn/synth.sh t2``. The results
-are listed below.
+IHP SG13G2 and 64 MHz with ``make synth U=t2``, with the banked node
+memories of section 3.1. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -826,18 +825,22 @@ are listed below.
    * - Figure
      - Value
    * - Standard cells
-     - 207,548
+     - 175,977
    * - Flops
-     - 39,109
+     - 33,108
    * - SRAM macros
-     - 61
+     - 65, 44 of them in the header coder's levels
    * - Worst setup slack
      - +0.531 ns, packer intake to the pending-bit register
+   * - Worst setup slack through the tree levels
+     - +2.199 ns, a leaf-level bank (7.05 ns access) to the leaf register
    * - Worst hold slack before placement
-     - -0.754 ns, level 9 of the header coder into its node macro
+     - -0.734 ns, block step into its segment macro
 
-The header coder's level memories take 79,000 cells and 14,300 flops, and
-``hd_t2_geom`` 29,900 cells. The read-ahead takes 11,340 cells, of which
-6,455 are its queue of 16 steps in flops, and the block step 1,931.
+The header coder's levels take 49,020 cells and 8,276 flops, against 79,000
+cells and 14,300 flops with the two-port level memories and the node clear,
+and its node memories 1.71 mm² of macros against 7.98 mm². ``hd_t2_geom``
+takes 29,870 cells. The read-ahead takes 11,340 cells, of which 6,455 are
+its queue of 16 steps in flops, and the block step 1,933.
 ``make synth`` on commit 375fdc6, before the read-ahead, gave 40,833 cells,
 9,165 flops and 6.99 ns of setup slack for ``hd_cs``.
