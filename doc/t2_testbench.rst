@@ -204,6 +204,14 @@ The directed tiles of ``+directed`` are listed below.
      - A 1 x 6 tile of three components at one level, LRCP, EPH, and
        budgets of 33, 38 and 72 bytes, so the first two layers are
        impossible and the third has four bytes of room.
+   * - 14
+     - The shape of the top-level tile ``cover_layers_16.t0``: a 20 x 20
+       tile of one component at two levels, 8 x 8 blocks (16 blocks, one
+       precinct a resolution) and sixteen layers, with random blocks. It
+       has no budget unless ``+budgets=1`` is given, which sets sixteen
+       budgets 0.4 octaves apart below 95% of the lossless size, as in
+       ``perf_lossy``. The rate stage must end after layer 15, whose layer
+       number is the last value of its 4-bit counter.
 
 4. Checks
 =========
@@ -408,6 +416,9 @@ The tests of ``tests.list`` are listed below. They run with
    * - ``t2_budget_rpcl_levels_s69``
      - RPCL with tile-part split, three components of five levels and one
        tight budgeted layer
+   * - ``t2_layers16_s72``, ``t2_layers16_budget_s73``
+     - Directed tile 14 (sixteen layers), without budgets, and with sixteen
+       budgets, LRCP with tile-part split (sixteen tile-parts), SOP and EPH
 
 The ``regress.list`` of the folder (``make regress``) holds longer seeds of
 the budgeted kinds, sixteen budgeted layers (``t2_budget_layers16_s70``,

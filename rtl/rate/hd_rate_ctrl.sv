@@ -565,8 +565,9 @@ module hd_rate_ctrl
             committed_bytes <= committed_bytes + sweep_bytes;
             packet_total    <= packet_total + sweep_bytes;
             commit          <= 1'b0;
+            // the 4-bit layer wraps after layer 15, so the last layer ends here
             layer           <= layer + 1'b1;
-            state           <= ST_LAYER;
+            state           <= last_layer ? ST_FINISH : ST_LAYER;
           end
         end
 

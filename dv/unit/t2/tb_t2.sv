@@ -388,22 +388,25 @@ module tb_t2;
   endfunction
 
   // Fill-step tiles: one component and one precinct per resolution, except
-  // the three 1 x 6 components of directed tile 13
+  // the three 1 x 6 components of directed tile 13. Tile 14 is the top-level
+  // cover_layers_16 shape: 20 x 20, two levels, 8 x 8 blocks, sixteen layers.
   function automatic void directed_geometry();
     ncomp = (directed == 13) ? 3 : 1;
     tx0 = 0;
     ty0 = 0;
-    tx1 = (directed == 9 || directed == 10 || directed == 11) ? 32 : (directed == 12) ? 16 : 1;
-    ty1 = (directed == 9) ? 24 : (directed == 10 || directed == 11) ? 32 : (directed == 12) ? 16 : 6;
+    tx1 = (directed == 9 || directed == 10 || directed == 11) ? 32 : (directed == 12) ? 16 :
+        (directed == 14) ? 20 : 1;
+    ty1 = (directed == 9) ? 24 : (directed == 10 || directed == 11) ? 32 : (directed == 12) ? 16 :
+        (directed == 14) ? 20 : 6;
     layers = (directed == 9 || directed == 10) ? 2 : (directed == 11) ? 12 :
-        (directed == 12) ? 1 : 3;
+        (directed == 12) ? 1 : (directed == 14) ? 16 : 3;
     prog = (force_prog >= 0) ? force_prog : 0;
     sop = (force_sop >= 0) ? 1'(force_sop) : directed == 9;
     eph = (force_eph >= 0) ? 1'(force_eph) : directed == 9 || directed == 13;
     tp_split = (force_tp >= 0 && prog != 3) ? 1'(force_tp) : 1'b0;
     for (int c = 0; c < 4; c++) begin
-      levels[c] = (directed == 9) ? 0 : 1;
-      xcb[c] = (directed == 12) ? 3 : 2;
+      levels[c] = (directed == 9) ? 0 : (directed == 14) ? 2 : 1;
+      xcb[c] = (directed == 12 || directed == 14) ? 3 : 2;
       ycb[c] = xcb[c];
       style[c] = (force_style >= 0) ? force_style & style_mask : 0;
       for (int r = 0; r < 6; r++) begin
@@ -430,7 +433,7 @@ module tb_t2;
     int slope;
     int step;
     bit ff_rich;
-    if (directed >= 9) begin
+    if (directed >= 9 && directed != 14) begin
       directed_block(b);
       return;
     end
@@ -690,6 +693,10 @@ module tb_t2;
     if (directed == 8) begin
       budget[0] = 10_000;
       budget[1] = 10_100;
+    end else if (directed == 14) begin
+      // sixteen budgets 0.4 octaves apart, as in the top-level perf_lossy
+      for (int l = 0; l < layers; l++)
+        budget[l] = 32'(1 + int'(0.95 * real'(full) * (2.0 ** (-0.4 * (layers - 1 - l)))));
     end else if (directed >= 9) begin
       directed_budgets();
     end else if (kind == 2) begin
@@ -1262,7 +1269,7 @@ module tb_t2;
     void'($value$plusargs("model_only=%d", model_only));
     rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
     stall_state = (longint'(seed) + 1) * 64'hD6E8_FEB8_6659_FD93;
-    if (directed >= 8) budgets = 1;
+    if (directed >= 8 && directed != 14) budgets = 1;
     hd_model_tables::build();
     model_mem = new();
     model_coder = new();
