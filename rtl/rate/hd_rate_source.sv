@@ -282,6 +282,7 @@ module hd_rate_source
   logic          [  BLOCK_W:0] round_moves;
   logic                        pk_moved;
   logic                        fits_bound;
+  logic                        bound_fits;
   logic                        accept_now;
 
   // Every trial walk starts a new trial in the coder, so its node changes
@@ -553,31 +554,6 @@ module hd_rate_source
   // Fill step 1: byte bound of a move (encoder specification, 10.4.1)
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic [PASS_W-1:0]  count;
-    logic [PASS_W:0]    segs;
-    logic [4:0]         raise;
-    logic [2:0]         last_log2;
-  } own_terms_t;
-
-  // passes, segments, Lblock increase and floor(log2 p) of the open segment
-  function automatic own_terms_t own_terms(input hd_rate_slot_t slot, input logic [PASS_W-1:0] sent,
-                                           input logic [4:0] lblock);
-    own_terms_t         t;
-    logic [PASS_W-1:0]  open_n;
-    logic [WIDTH_W-1:0] width;
-    open_n      = slot.passes - slot.open_pass;
-    width       = slot.width;
-    if (open_n != '0 && segment_width(slot.length - slot.open_byte, open_n) > width) begin
-      width = segment_width(slot.length - slot.open_byte, open_n);
-    end
-    t.count     = slot.passes - sent;
-    t.segs      = (PASS_W + 1)'(slot.segments) + (PASS_W + 1)'(open_n != '0);
-    t.raise     = (5'(width) > lblock) ? 5'(width) - lblock : '0;
-    t.last_log2 = (open_n != '0) ? hd_t2_pkg::floor_log2(open_n) : '0;
-    return t;
-  endfunction
-
   function automatic logic [LEVEL_W-1:0] cells_levels(input logic [CELL_W-1:0] cells);
     logic [LEVEL_W-1:0] level;
     level = '0;
@@ -587,42 +563,135 @@ module hd_rate_source
     return level;
   endfunction
 
-  own_terms_t         own_p;
-  own_terms_t         own_q;
-  logic signed [31:0] own_delta;
-  logic signed [31:0] bits_bound;
-  logic        [31:0] tree_levels;
-  logic        [31:0] header_room;
-  logic               first_inclusion;
-  logic               packet_closed;
+  // The bound takes five registered steps while the candidate waits in
+  // PH_BOUND. Every input of the first step (slots, result, acc and the
+  // sweep's totals) holds through them, so each step may also read the
+  // registers of any earlier one.
+  localparam int unsigned BOUND_STEPS = 5;
+
+  logic [$clog2(BOUND_STEPS)-1:0] bound_step;
+  logic                           bound_run;
+
+  assign bound_run = cur_valid && phase == PH_BOUND;
+
+  // step 1: raw terms of both points, packet terms and the room left
+  logic        [ PASS_W-1:0] p_open_n;
+  logic        [ PASS_W-1:0] q_open_n;
+  logic        [  LEN_W-1:0] p_open_len;
+  logic        [  LEN_W-1:0] q_open_len;
+  logic        [WIDTH_W-1:0] p_width_in;
+  logic        [WIDTH_W-1:0] q_width_in;
+  logic        [ PASS_W-1:0] p_count;
+  logic        [ PASS_W-1:0] q_count;
+  logic        [   PASS_W:0] p_segs;
+  logic        [   PASS_W:0] q_segs;
+  logic        [        4:0] bound_lblock;
+  logic        [       31:0] body_growth;
+  logic        [       31:0] packet_bits;
+  logic        [       31:0] header_bytes;
+  logic signed [       33:0] room;
+  logic                      records_room;
+
+  // step 2: Lblock increase, floor(log2 p) of the open segment and pass code
+  logic        [        4:0] p_raise;
+  logic        [        4:0] q_raise;
+  logic        [        2:0] p_log2;
+  logic        [        2:0] q_log2;
+  logic                      p_empty;
+  logic        [        4:0] p_code;
+  logic        [        4:0] q_code;
+  logic        [       31:0] fixed_bytes;
+
+  // step 3: segment products and the small terms
+  logic        [       31:0] p_product;
+  logic        [       31:0] q_product;
+  logic        [       31:0] small_bits;
+  logic        [       31:0] extra_bits;
+
+  // step 4: header bits, step 5: bytes and the decision
+  logic signed [       31:0] bits_bound;
+  logic signed [       31:0] stuffed;
+  logic        [       31:0] tree_levels;
+  logic        [       31:0] header_room;
+  logic                      first_inclusion;
+  logic                      packet_closed;
+
+  function automatic logic [WIDTH_W-1:0] open_width(input logic [WIDTH_W-1:0] width,
+                                                    input logic [LEN_W-1:0] length,
+                                                    input logic [PASS_W-1:0] passes);
+    if (passes != '0 && segment_width(length, passes) > width) return segment_width(length, passes);
+    return width;
+  endfunction
 
   always_comb begin
-    own_p = own_terms(hi_slot, rec.sent_passes, rec.lblock);
-    own_q = own_terms(result, rec.sent_passes, rec.lblock);
-    own_delta = 32'(pass_code_length(own_q.count)) - 32'(pass_code_length(own_p.count)) +
-                32'(own_p.count == '0) + 32'(own_q.raise) - 32'(own_p.raise) +
-                32'(own_q.segs) * (32'(rec.lblock) + 32'(own_q.raise)) -
-                32'(own_p.segs) * (32'(rec.lblock) + 32'(own_p.raise)) +
-                32'(scan_logs) + 32'(own_q.last_log2) - 32'(own_p.last_log2);
     tree_levels = 32'((cells_levels(cur_width) > cells_levels(cur_height)) ?
                       cells_levels(cur_width) : cells_levels(cur_height)) + 32'd1;
     first_inclusion = rec.sent_passes == '0 && hi_slot.passes == '0;
     packet_closed = !packet_nonempty && hi_slot.passes == rec.sent_passes;
-    bits_bound = own_delta;
-    if (first_inclusion) begin
-      bits_bound = bits_bound + 32'd4 * (tree_levels - 32'd1) + 32'(rec.zero_planes) + tree_levels;
-    end
-    if (packet_closed) begin
-      bits_bound = bits_bound + 32'd1 + 32'(cur_np) * (32'(layer) + 32'd1);
-    end
     header_room = header_max - (sop ? 32'd6 : 32'd0) - (eph ? 32'd2 : 32'd0);
-    beta = 32'(result.length - hi_slot.length) + 32'((bits_bound * 9 + 63) >>> 6) +
-           (pk_moved ? 32'd0 : ((header_room + 32'd7) >> 3) + 32'd1);
+    stuffed = (bits_bound * 9 + 63) >>> 6;
+    beta = 32'(fixed_bytes) + 32'(stuffed);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      bound_step <= '0;
+    end else if (bound_run) begin
+      bound_step <= bound_step + 1'b1;
+    end else begin
+      bound_step <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bound_run) begin
+      p_open_n     <= hi_slot.passes - hi_slot.open_pass;
+      q_open_n     <= result.passes - result.open_pass;
+      p_open_len   <= hi_slot.length - hi_slot.open_byte;
+      q_open_len   <= result.length - result.open_byte;
+      p_width_in   <= hi_slot.width;
+      q_width_in   <= result.width;
+      p_count      <= hi_slot.passes - rec.sent_passes;
+      q_count      <= result.passes - rec.sent_passes;
+      p_segs       <= (PASS_W + 1)'(hi_slot.segments) +
+                      (PASS_W + 1)'(hi_slot.passes != hi_slot.open_pass);
+      q_segs       <= (PASS_W + 1)'(result.segments) +
+                      (PASS_W + 1)'(result.passes != result.open_pass);
+      bound_lblock <= rec.lblock;
+      body_growth  <= 32'(result.length - hi_slot.length);
+      packet_bits  <= (first_inclusion ?
+                       32'd4 * (tree_levels - 32'd1) + 32'(rec.zero_planes) + tree_levels : 32'd0) +
+                      (packet_closed ? 32'd1 + 32'(cur_np) * (32'(layer) + 32'd1) : 32'd0);
+      header_bytes <= pk_moved ? 32'd0 : ((header_room + 32'd7) >> 3) + 32'd1;
+      room         <= 34'(effective) - 34'(last_total) - 34'(acc);
+      records_room <= 32'(moves) + 32'd17 <= 32'(records_free);
+
+      p_raise     <= (5'(open_width(p_width_in, p_open_len, p_open_n)) > bound_lblock) ?
+                     5'(open_width(p_width_in, p_open_len, p_open_n)) - bound_lblock : '0;
+      q_raise     <= (5'(open_width(q_width_in, q_open_len, q_open_n)) > bound_lblock) ?
+                     5'(open_width(q_width_in, q_open_len, q_open_n)) - bound_lblock : '0;
+      p_log2      <= (p_open_n != '0) ? hd_t2_pkg::floor_log2(p_open_n) : '0;
+      q_log2      <= (q_open_n != '0) ? hd_t2_pkg::floor_log2(q_open_n) : '0;
+      p_empty     <= p_count == '0;
+      p_code      <= pass_code_length(p_count);
+      q_code      <= pass_code_length(q_count);
+      fixed_bytes <= body_growth + header_bytes;
+
+      p_product  <= 32'(p_segs) * (32'(bound_lblock) + 32'(p_raise));
+      q_product  <= 32'(q_segs) * (32'(bound_lblock) + 32'(q_raise));
+      small_bits <= 32'(q_code) - 32'(p_code) + 32'(p_empty) + 32'(q_raise) - 32'(p_raise) +
+                    32'(scan_logs) + 32'(q_log2) - 32'(p_log2);
+      extra_bits <= packet_bits;
+
+      bits_bound <= small_bits + q_product - p_product + extra_bits;
+
+      beta_q      <= beta;
+      bound_fits  <= $signed({2'b00, beta}) <= room && records_room;
+    end
   end
 
   // R plus the moves of the step, this one included, at most 4,080
-  assign fits_bound = (33'(last_total) + 33'(acc) + 33'(beta_q) <= 33'(effective)) &&
-                      (32'(moves) + 32'd17 <= 32'(records_free));
+  assign fits_bound = bound_fits;
   assign accept_now = sweep == SWEEP_FILL_HULL && cur_valid && cur_op == COP_MARK &&
                       phase == PH_MARK && cand && fits_bound;
   // a block keeps the first round of the layer that moved it
@@ -636,7 +705,6 @@ module hd_rate_source
       cur_np          <= '0;
       scan_logs       <= '0;
       cand            <= 1'b0;
-      beta_q          <= '0;
       acc             <= '0;
       moves           <= '0;
       round_moves     <= '0;
@@ -781,10 +849,11 @@ module hd_rate_source
             end
           end
 
-          // the byte bound of fill step 1's move, registered for the decision
+          // byte bound of fill step 1's move
           PH_BOUND: begin
-            beta_q <= beta;
-            phase  <= PH_MARK;
+            if (bound_step == ($clog2(BOUND_STEPS))'(BOUND_STEPS - 1)) begin
+              phase <= PH_MARK;
+            end
           end
 
           // A whole pass may close a segment. A cut never does, because the
