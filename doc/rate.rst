@@ -172,7 +172,7 @@ specification, section 10.3).
    exact total is that of the last sweep kept.
 3. Fill step 1, one full sweep a round. On the marking walk of each packet
    the source scans each block's window from its upper slot to its next
-   hull point, forms the byte bound of section 1.6 in one more clock and
+   hull point, forms the byte bound of section 1.6 in five more clocks and
    accepts the move while the last exact total plus the bounds accepted so
    far in the round fits the effective budget and the fill records leave
    room. An accepted block writes that point into its trial slot, and its
@@ -546,3 +546,14 @@ completion by step and prints one line a tile, which ``make perf`` collects::
 tile-parts, records and the offer). Fill step 1's exact check is the code
 walk of its own sweep, so its clocks count in ``fill1`` and
 ``exact_check`` stays 0.
+
+The same checker prints one line a layer as the layer's commit sweep ends,
+with the clocks of that layer from its preparation to the end of its
+commit sweep, by step::
+
+  PERF rate_layer tile=N layer=L clocks=C prepare=.. base=.. bisection=..
+    fill1=.. exact_check=.. fill2=.. fill2_trials=.. commit=.. sweeps=..
+    fallbacks=..
+
+A layer that never reaches the end of its commit sweep prints no line, so
+the last line of a stalled tile names the last layer that completed.

@@ -47,6 +47,7 @@ bind hd_rate hd_rate_perf_chk u_perf_chk (
     .done_valid(done.valid),
     .done_ready(done.ready),
     .step      (u_ctrl.step),
+    .layer     (u_ctrl.layer),
     .sweep_go  (sweep_go),
     .impossible(impossible),
     .fallback  (fallback)

@@ -15,6 +15,7 @@ module hd_rate_perf_chk
     input logic          done_valid,
     input logic          done_ready,
     input hd_rate_step_e step,
+    input logic    [3:0] layer,
     input logic          sweep_go,
     input logic          impossible,
     input logic          fallback
@@ -34,6 +35,18 @@ module hd_rate_perf_chk
   longint unsigned sweeps;
   logic            active;
 
+  // clocks of the layer in hand by step, one line as its commit sweep ends
+  longint unsigned layer_total;
+  longint unsigned layer_by_step[8];
+  longint unsigned layer_trials;
+  longint unsigned layer_fallbacks;
+  longint unsigned layer_sweeps;
+  hd_rate_step_e   step_q;
+  logic    [3:0]   layer_q;
+  logic            layer_end;
+
+  assign layer_end = step_q == STEP_COMMIT && step != STEP_COMMIT;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       active <= 1'b0;
@@ -46,12 +59,40 @@ module hd_rate_perf_chk
         fallbacks    <= 0;
         sweeps       <= 0;
         for (int i = 0; i < 8; i++) by_step[i] <= 0;
+        layer_total     <= 0;
+        layer_trials    <= 0;
+        layer_fallbacks <= 0;
+        layer_sweeps    <= 0;
+        for (int i = 0; i < 8; i++) layer_by_step[i] <= 0;
+        step_q <= STEP_IDLE;
       end else if (active) begin
         total <= total + 1;
         by_step[int'(step)] <= by_step[int'(step)] + 1;
         if (sweep_go) sweeps <= sweeps + 1;
         if (sweep_go && step == STEP_FILL2) fill2_trials <= fill2_trials + 1;
         if (fallback) fallbacks <= fallbacks + 1;
+        step_q  <= step;
+        layer_q <= layer;
+        if (layer_end) begin
+          $display(
+              "PERF rate_layer tile=%0d layer=%0d clocks=%0d prepare=%0d base=%0d bisection=%0d fill1=%0d exact_check=%0d fill2=%0d fill2_trials=%0d commit=%0d sweeps=%0d fallbacks=%0d",
+              tiles, layer_q, layer_total, layer_by_step[int'(STEP_PREPARE)],
+              layer_by_step[int'(STEP_BASE)], layer_by_step[int'(STEP_SEARCH)],
+              layer_by_step[int'(STEP_FILL1)], layer_by_step[int'(STEP_EXACT)],
+              layer_by_step[int'(STEP_FILL2)], layer_trials, layer_by_step[int'(STEP_COMMIT)],
+              layer_sweeps, layer_fallbacks);
+        end
+        if (step != STEP_IDLE) begin
+          layer_total     <= (layer_end ? 0 : layer_total) + 1;
+          layer_trials    <= (layer_end ? 0 : layer_trials) +
+                             ((sweep_go && step == STEP_FILL2) ? 1 : 0);
+          layer_fallbacks <= (layer_end ? 0 : layer_fallbacks) + (fallback ? 1 : 0);
+          layer_sweeps    <= (layer_end ? 0 : layer_sweeps) + (sweep_go ? 1 : 0);
+          for (int i = 0; i < 8; i++) begin
+            layer_by_step[i] <= ((layer_end ? 0 : layer_by_step[i]) +
+                                 ((i == int'(step)) ? 1 : 0));
+          end
+        end
       end
       if (active && done_valid && done_ready) begin
         active <= 1'b0;
