@@ -258,13 +258,18 @@ reasons.
   ceil(9 * d_k / 64) over the moves is at least ceil(9 D / 64), and F_k adds
   ceil(H / 8) + 1 >= ceil(h / 8) + 1 once a packet.
 
-The bound is formed by the fill step 1 sweep one block a clock, from the
-block's record (committed passes and bytes, Lblock, zero bit-planes), its
+The bound of a block with a move is formed in five registered steps while
+the block waits in the source, from the block's record (committed passes and bytes, Lblock, zero bit-planes), its
 upper slot (p_k and the header terms of that contribution), the window up to
 q_k read four entries a clock, the precinct band's tree depth and block
 count from the tables of the canonical walk, a packet flag for open and for
 a move taken, and the largest header byte count H that the tally keeps for
 the upper slot's sweep.
+The first step also takes the room left in the effective budget after the
+last exact total and the bounds accepted so far in the round, so the last
+step compares the bound with it and the decision on the marking operation
+is a registered flag. Every input holds while the block waits, because the
+round's accepted bounds change only as a block is marked.
 
 2. Commit
 =========
@@ -456,9 +461,10 @@ The state of the parts of the stage in this build is listed below.
        the next packet is not yet overlapped with the code walk of the one
        before
    * - Timing at 64 MHz, slow corner
-     - Met before placement with 0.481 ns of setup slack (219,855 cells),
-       on a path from a slot macro through the source's operation handshake
-       into the walker. Hold slack before placement is -0.650 ns.
+     - Met before placement with 0.132 ns of setup slack (214,177 cells,
+       33,831 flops, ``make synth U=rate``), on a path from a slot macro
+       through the source's packet start into the tally's packet count.
+       Hold slack before placement is -0.713 ns.
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
      - Not measured, because ``make perf`` has no such tile yet
 
