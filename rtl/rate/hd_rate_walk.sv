@@ -62,6 +62,19 @@ module hd_rate_walk
   logic                       redo;
   logic                       drained;
   logic                       resuming;
+  // the next precinct is taken and set up while the packet in hand is walked
+  logic                       ahead;
+  logic                       staging;
+  logic                       staged;
+  logic                       look_ahead;
+  logic                       stage_setup;
+  logic                       take_staged;
+  logic                       walk_end;
+  logic                       setup_idle;
+  logic                       blocks_ending;
+  logic          [PART_W-1:0] sel_bin;
+  logic          [PART_W-1:0] staged_bin;
+  logic          [PART_W-1:0] hand_bin;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and precinct walk
@@ -213,8 +226,10 @@ module hd_rate_walk
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .setup      (precinct_start),
+      .setup      (precinct_start || stage_setup),
+      .start      (precinct_start || take_staged),
       .replay     (precinct_replay),
+      .cancel     (state == ST_OPENED && !coded),
       .block_op   ((state == ST_LAYOUT_WALK) ? COP_LAYOUT :
                    (state == ST_CODE_WALK) ? COP_CODE : COP_MARK),
       .single_band(sel_res == '0),
@@ -224,6 +239,8 @@ module hd_rate_walk
       .band       (band),
       .walk       (inner),
       .count      (packet_blocks),
+      .setup_idle (setup_idle),
+      .ending     (blocks_ending),
       .done       (precinct_done)
   );
 
@@ -232,7 +249,18 @@ module hd_rate_walk
   assign redo = state == ST_CLOSE && walk.ready && run_q == RUN_SEARCH && found;
   assign next_packet = state == ST_CLOSE && walk.ready &&
                        (run_q == RUN_FULL || (run_q == RUN_SEARCH && !found));
-  assign cn_advance = (!use_iter && next_packet) || (state == ST_LAYOUT_WALK && precinct_done);
+  assign cn_advance = (!use_iter && next_packet && !ahead) || look_ahead ||
+                      (state == ST_LAYOUT_WALK && precinct_done);
+
+  // Once the packet in hand has its bands, the canonical walk moves on to the
+  // next precinct and sets it up in the other bank, so the next packet starts
+  // its marking walk as the packet in hand closes.
+  assign look_ahead  = !use_iter && !ahead && setup_idle &&
+                       (state inside {ST_MARK_WALK, ST_OPEN, ST_OPENED, ST_CODE_WALK});
+  assign stage_setup = staging && cn_ready;
+  assign take_staged = ahead && staged && (next_packet || state == ST_PACKET);
+  // the beat taken is the last of the precinct
+  assign walk_end    = blocks_ending && inner.valid && inner.ready;
 
   // A one-packet sweep whose block lies at or after the packet of the last
   // one takes up the search at that packet, which the order still holds.
@@ -241,9 +269,11 @@ module hd_rate_walk
   // a new precinct is set up; the same precinct is walked again from its
   // set-up
   assign precinct_start = (state == ST_LAYOUT && cn_ready) ||
-                          (state == ST_PACKET && !use_iter && cn_ready) ||
+                          (state == ST_PACKET && !use_iter && !ahead && cn_ready) ||
                           (state == ST_PACKET && use_iter && iter_ready && 4'(it_layer) == layer);
-  assign precinct_replay = resuming || (state == ST_OPENED && nonempty && run_q != RUN_SEARCH) ||
+  // The code walk is set going as the packet start waits, and is dropped
+  // if the packet turns out empty.
+  assign precinct_replay = resuming || (state == ST_OPEN && precinct_done && run_q != RUN_SEARCH) ||
                            redo || (state == ST_TRIAL && walk.ready);
 
   // ---------------------------------------------------------------------------
@@ -251,8 +281,11 @@ module hd_rate_walk
   // ---------------------------------------------------------------------------
 
   logic walking;
+  logic coded;
 
-  assign walking = state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK};
+  assign coded   = nonempty && run_q != RUN_SEARCH;
+  assign walking = (state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK}) ||
+                   (state == ST_OPENED && coded);
   assign cn_start = (state == ST_CLEAR && walk.ready) ||
                     (state == ST_IDLE && layer_start && !resuming && !tile_start);
   assign walk.valid = walking ? inner.valid :
@@ -273,10 +306,44 @@ module hd_rate_walk
 
   // Tile-parts are binned as the job's split rule gives, whatever the order
   // of the walk.
-  assign packet_bin = !job.tp_split ? '0 :
-                    (job.prog == PROG_LRCP) ? PART_W'(layer) :
-                    (job.prog == PROG_CPRL) ? PART_W'(sel_comp) :
-                    (job.prog == PROG_PCRL) ? '0 : PART_W'(sel_res);
+  assign sel_bin = !job.tp_split ? '0 :
+                   (job.prog == PROG_LRCP) ? PART_W'(layer) :
+                   (job.prog == PROG_CPRL) ? PART_W'(sel_comp) :
+                   (job.prog == PROG_PCRL) ? '0 : PART_W'(sel_res);
+  assign packet_bin = hand_bin;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ahead      <= 1'b0;
+      staging    <= 1'b0;
+      staged     <= 1'b0;
+      staged_bin <= '0;
+      hand_bin   <= '0;
+    end else begin
+      if (cn_start) begin
+        ahead   <= 1'b0;
+        staging <= 1'b0;
+        staged  <= 1'b0;
+      end else if (look_ahead) begin
+        ahead   <= 1'b1;
+        staging <= 1'b1;
+      end else if (staging && (cn_ready || cn_done)) begin
+        staging <= 1'b0;
+        staged  <= cn_ready;
+      end else if (take_staged || (ahead && !staging && !staged && state == ST_PACKET)) begin
+        ahead  <= 1'b0;
+        staged <= 1'b0;
+      end
+      if (stage_setup) begin
+        staged_bin <= sel_bin;
+      end
+      if (precinct_start) begin
+        hand_bin <= sel_bin;
+      end else if (take_staged) begin
+        hand_bin <= staged_bin;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -343,7 +410,13 @@ module hd_rate_walk
         // Packets of other layers are passed over, and the walk ends after
         // the last packet of the layer.
         ST_PACKET: begin
-          if (!use_iter) begin
+          if (!use_iter && ahead) begin
+            if (staged) begin
+              state <= ST_MARK_WALK;
+            end else if (!staging) begin
+              state <= ST_IDLE;
+            end
+          end else if (!use_iter) begin
             if (cn_done) begin
               state <= ST_IDLE;
             end else if (cn_ready) begin
@@ -358,7 +431,7 @@ module hd_rate_walk
         end
 
         ST_MARK_WALK: begin
-          if (precinct_done) begin
+          if (precinct_done || walk_end) begin
             state <= ST_OPEN;
           end
         end
@@ -369,13 +442,14 @@ module hd_rate_walk
           end
         end
 
-        // the source has marked every block once it takes the packet start
+        // The source has marked every block once it takes the packet start,
+        // and the code walk's first beat may go in this clock.
         ST_OPENED: begin
-          state <= (nonempty && run_q != RUN_SEARCH) ? ST_CODE_WALK : ST_CLOSE;
+          state <= coded ? ST_CODE_WALK : ST_CLOSE;
         end
 
         ST_CODE_WALK: begin
-          if (precinct_done) begin
+          if (precinct_done || walk_end) begin
             state <= ST_CLOSE;
           end
         end
@@ -393,7 +467,7 @@ module hd_rate_walk
             state  <= ST_IDLE;
           end else if (next_packet) begin
             packet <= packet + 1'b1;
-            state  <= ST_PACKET;
+            state  <= take_staged ? ST_MARK_WALK : ST_PACKET;
           end
         end
 
