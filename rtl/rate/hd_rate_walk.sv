@@ -75,6 +75,7 @@ module hd_rate_walk
   logic          [PART_W-1:0] sel_bin;
   logic          [PART_W-1:0] staged_bin;
   logic          [PART_W-1:0] hand_bin;
+  logic                       coded;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and precinct walk
@@ -281,7 +282,6 @@ module hd_rate_walk
   // ---------------------------------------------------------------------------
 
   logic walking;
-  logic coded;
 
   assign coded   = nonempty && run_q != RUN_SEARCH;
   assign walking = (state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK}) ||
