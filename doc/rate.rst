@@ -115,15 +115,27 @@ them up in the order of ``hd_t2``'s walk (section 2.1).
 ``hd_rate_blocks`` sets up the bands of a precinct once a packet, one band
 a clock through a three-stage pipeline (the precinct's cells clipped to
 the band, the products of the leaf base and of the first block, the band's
-set-up), and counts the packet's blocks. It then gives a band beat and the
-band's blocks in raster order, a beat a clock, and gives them again from
-the same set-up for the code walk, the kept and the trial run of a fill
-trial and a resumed search. For every packet the walker sends a marking
-walk of the packet's blocks, the packet start, a code walk when any block
-contributes, and the packet end. The operations are those of the packet
-stage datasheet, section 2. A packet costs its blocks twice, a band beat a
-band in each walk, the set-up and about four clocks of packet start and
-end.
+set-up), and counts the packet's blocks. It holds two set-ups in two banks.
+A walk gives a band beat and the band's blocks in raster order, a beat a
+clock, and gives them again from the same bank for the code walk, the kept
+and the trial run of a fill trial and a resumed search. For every packet
+the walker sends a marking walk of the packet's blocks, the packet start, a
+code walk when any block contributes, and the packet end. The operations
+are those of the packet stage datasheet, section 2.
+
+In the canonical walk the precinct counters move on as soon as the packet
+in hand has its bank, and the next precinct is set up in the other bank
+while the packet is walked. The next marking walk then starts in the clock
+after the packet end is taken. The code walk is started while the packet
+start waits, and is dropped when no block contributes, so its first beat
+can go in the clock after the packet start. A packet costs its blocks
+twice, a band beat a band in each walk, and two clocks of packet start and
+end, or three when no block contributes, besides the clocks in which the
+coder holds its ready low. After a packet too short to cover the next
+set-up, or where the component or resolution changes, the next marking walk
+waits for the rest of that set-up, which takes six clocks. The commit sweep, which walks the
+job's order, sets up each precinct after the packet before it ends, which
+costs about seven clocks more a packet.
 
 On a marking operation the source reads the block's record and slots and
 forms the trial contribution. A trial reads only the pass entries between
@@ -435,10 +447,11 @@ The state of the parts of the stage in this build is listed below.
      - Built, equal to the reference model on every budgeted T2 test
    * - Canonical walk (stage a)
      - Built: every sweep but the commit sweep walks the canonical order
-       from counters over the precinct grids, and a packet costs its blocks
-       twice (marking and code walk) and about a dozen clocks. The commit
-       sweep walks the job's order through ``hd_t2_iter`` for the order of
-       the fill records
+       from counters over the precinct grids, with the next precinct set
+       up during the packet before it, and a packet costs its blocks twice
+       (marking and code walk), its band beats twice and two or three
+       clocks (section 1.3). The commit sweep walks the job's order through
+       ``hd_t2_iter`` for the order of the fill records
    * - Bounded fill steps (stage b)
      - Built: fill step 1 is one full sweep a round with the byte bound,
        coded at the round's choices as its exact check, up to eight rounds,
@@ -457,9 +470,8 @@ The state of the parts of the stage in this build is listed below.
        packets and two runs of one packet through the coder
    * - One block a clock into the coder
      - Not built. The coder needs every inclusion mark of a packet before
-       its first code beat, so a packet is walked twice; the band set-up of
-       the next packet is not yet overlapped with the code walk of the one
-       before
+       its first code beat, and a band beat before each band's blocks, so a
+       packet is walked twice with its band beats in each walk
    * - Timing at 64 MHz, slow corner
      - Met before placement with 0.132 ns of setup slack (214,177 cells,
        33,831 flops, ``make synth U=rate``), on a path from a slot macro
