@@ -473,8 +473,8 @@ The state of the parts of the stage in this build is listed below.
        its first code beat, and a band beat before each band's blocks, so a
        packet is walked twice with its band beats in each walk
    * - Timing at 64 MHz, slow corner
-     - Met before placement with 0.132 ns of setup slack (214,177 cells,
-       33,831 flops, ``make synth U=rate``), on a path from a slot macro
+     - Met before placement with 0.132 ns of setup slack (215,364 cells,
+       34,046 flops, ``make synth U=rate``), on a path from a slot macro
        through the source's packet start into the tally's packet count.
        Hold slack before placement is -0.713 ns.
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
