@@ -947,7 +947,10 @@ module hd_rate_source
   // Packet totals
   // ---------------------------------------------------------------------------
 
-  assign packet_valid = cur_done && cur_op == COP_OPEN && !quiet;
+  // A packet start ends on the coder's ready alone, so the packet count
+  // does not wait on the slot reads that other operations end on.
+  assign packet_valid = !trial_pending && cur_valid && cur_op == COP_OPEN && contrib.ready &&
+                        !quiet;
   assign packet_kept = cur_run == RUN_KEPT;
 
   // A block moved by a fill step in this layer gives its final point to
