@@ -73,6 +73,7 @@ rtl/front/hd_ingest_lane.sv
 rtl/front/hd_ingest_mix.sv
 rtl/front/hd_ingest.sv
 rtl/front/hd_dwt_out.sv
+rtl/front/hd_dwt_cmul.sv
 rtl/front/hd_dwt_vpair.sv
 rtl/front/hd_dwt_hpair.sv
 rtl/front/hd_dwt_lift.sv

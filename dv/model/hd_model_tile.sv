@@ -409,7 +409,7 @@ class hd_model_tile;
     end
     for (int c = 0; c < job.ncomp; c++) begin
       if (job.mct && c < 3) continue;
-      if (job.comp[c].irreversible) foreach (planes[c][i]) planes[c][i] = planes[c][i] <<< 8;
+      if (job.comp[c].irreversible) foreach (planes[c][i]) planes[c][i] = planes[c][i] <<< 12;
     end
     if (!job.mct) return;
     for (int i = 0; i < width * height; i++) begin
@@ -428,9 +428,9 @@ class hd_model_tile;
     end
   endfunction
 
-  // One ICT output from Q20 constants, with 8 fraction bits
+  // One ICT output from Q20 constants, with 12 fraction bits
   static function int ict_row(longint c_r, longint c_g, longint c_b, int r, int g, int b);
-    return int'((c_r * r + c_g * g + c_b * b + 2048) >>> 12);
+    return int'((c_r * r + c_g * g + c_b * b + 128) >>> 8);
   endfunction
 
   static function int mirror(int k, int n);
@@ -581,7 +581,7 @@ class hd_model_tile;
     magnitude = (value < 0) ? longint'(-longint'(value)) : longint'(value);
     if (cfg.irreversible) begin
       recip = (longint'(1) << 32) / (2048 + b.mant);
-      shift = 29 + cfg.precision - b.eps;
+      shift = 33 + cfg.precision - b.eps;
       magnitude = (shift >= 0) ? (magnitude * recip) >> shift : (magnitude * recip) << (-shift);
     end
     if (magnitude >= (longint'(1) << b.mb)) coef_overflow = 1;

@@ -28,18 +28,10 @@ module hd_dwt_hpair
 
   typedef logic signed [DWT_W-1:0] word_t;
   typedef logic signed [LIFT_SUM_W-1:0] wide_t;
-  typedef logic signed [LIFT_PRODUCT_W-1:0] product_t;
+  typedef logic [LIFT_ACC_W-1:0] acc_t;
 
   localparam logic signed [LIFT_CONST_W-1:0] PREDICT = (PAIR == 0) ? LIFT_ALPHA : LIFT_GAMMA;
   localparam logic signed [LIFT_CONST_W-1:0] UPDATE = (PAIR == 0) ? LIFT_BETA : LIFT_DELTA;
-
-  // Rounded Q24 product added to a base, in one three-input sum
-  function automatic word_t add_product(input word_t base, input product_t product);
-    product_t sum;
-    sum = product + product_t'(LIFT_HALF) + (product_t'(base) <<< LIFT_FRACTION);
-    return word_t'(sum >>> LIFT_FRACTION);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Stage 1: predict operands from the previous pair of the row
   // ---------------------------------------------------------------------------
@@ -97,7 +89,7 @@ module hd_dwt_hpair
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: predict product
+  // Stage 2: predict product, with the odd sample and the rounding half
   // ---------------------------------------------------------------------------
 
   // Each stage holds the previous even and odd samples (e, o) of its beat
@@ -118,7 +110,7 @@ module hd_dwt_hpair
   hd_dwt_beat_t q2_beat;
   carry_t       q2_carry;
   wide_t        q2_sum;
-  product_t     q2_product;
+  acc_t         q2_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -144,7 +136,15 @@ module hd_dwt_hpair
     end
   end
 
-  assign q2_product = product_t'(PREDICT) * product_t'(q2_sum);
+  hd_dwt_cmul #(
+      .IN_W    (LIFT_SUM_W),
+      .OUT_W   (LIFT_ACC_W),
+      .CONSTANT(longint'(PREDICT))
+  ) u_predict (
+      .x     (q2_sum),
+      .addend(lift_addend(q2_carry.prev_odd)),
+      .y     (q2_acc)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 3: high-pass value and update operands
@@ -153,7 +153,7 @@ module hd_dwt_hpair
   hd_dwt_beat_t q3_beat;
   carry_t       q3_carry;
   wide_t        q3_sum;
-  product_t     q3_product;
+  acc_t         q3_acc;
   logic         q3_act;
   word_t        q3_e;
   logic         q3_e_valid;
@@ -176,7 +176,7 @@ module hd_dwt_hpair
     if (advance) begin
       q3_carry   <= q2_carry;
       q3_sum     <= q2_sum;
-      q3_product <= q2_product;
+      q3_acc     <= q2_acc;
     end
   end
 
@@ -198,7 +198,7 @@ module hd_dwt_hpair
         // A lone odd sample doubles under 5/3 and stays under 9/7
         q3_d = q3_beat.irreversible ? q3_carry.prev_odd : (q3_carry.prev_odd <<< 1);
       end else if (q3_beat.irreversible) begin
-        q3_d = add_product(q3_carry.prev_odd, q3_product);
+        q3_d = word_t'(lift_word(q3_acc));
       end else begin
         q3_d = q3_carry.prev_odd - word_t'(q3_sum >>> 1);
       end
@@ -218,7 +218,7 @@ module hd_dwt_hpair
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: update product
+  // Stage 4: update product, with the even sample and the rounding half
   // ---------------------------------------------------------------------------
 
   hd_dwt_beat_t q4_beat;
@@ -229,7 +229,7 @@ module hd_dwt_hpair
   logic         q4_d_valid;
   logic         q4_has_neighbour;
   wide_t        q4_sum;
-  product_t     q4_product;
+  acc_t         q4_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -251,7 +251,15 @@ module hd_dwt_hpair
     end
   end
 
-  assign q4_product = product_t'(UPDATE) * product_t'(q4_sum);
+  hd_dwt_cmul #(
+      .IN_W    (LIFT_SUM_W),
+      .OUT_W   (LIFT_ACC_W),
+      .CONSTANT(longint'(UPDATE))
+  ) u_update (
+      .x     (q4_sum),
+      .addend(lift_addend(q4_e)),
+      .y     (q4_acc)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 5: low-pass value
@@ -265,7 +273,7 @@ module hd_dwt_hpair
   logic         q5_d_valid;
   logic         q5_has_neighbour;
   wide_t        q5_sum;
-  product_t     q5_product;
+  acc_t         q5_acc;
   logic         q5_act;
 
   always_ff @(posedge clk) begin
@@ -285,7 +293,7 @@ module hd_dwt_hpair
       q5_d_valid       <= q4_d_valid;
       q5_has_neighbour <= q4_has_neighbour;
       q5_sum           <= q4_sum;
-      q5_product       <= q4_product;
+      q5_acc           <= q4_acc;
     end
   end
 
@@ -295,7 +303,7 @@ module hd_dwt_hpair
     if (q5_pass || !q5_has_neighbour) begin
       out_low = q5_e;
     end else if (q5_beat.irreversible) begin
-      out_low = add_product(q5_e, q5_product);
+      out_low = word_t'(lift_word(q5_acc));
     end else begin
       out_low = q5_e + word_t'((q5_sum + wide_t'(2)) >>> 2);
     end

@@ -25,16 +25,11 @@ module hd_dwt_lift
 );
 
   typedef logic signed [DWT_W-1:0] word_t;
-  typedef logic signed [LIFT_PRODUCT_W-1:0] product_t;
+  typedef logic [LIFT_ACC_W-1:0] acc_t;
 
-  // 9/7 scaling product, rounded in the next stage as the lifting products are
-  function automatic product_t scale_product(input word_t value, input logic high);
-    return (high ? product_t'(SCALE_HIGH) : product_t'(SCALE_LOW)) * product_t'(value);
-  endfunction
-
-  function automatic word_t scale_round(input product_t product);
-    return word_t'((product + product_t'(LIFT_HALF)) >>> LIFT_FRACTION);
-  endfunction
+  // 9/7 scaling products carry the rounding half and are rounded in the next
+  // stage, as the lifting products are
+  localparam acc_t SCALE_ADDEND = acc_t'(LIFT_HALF);
 
   // ---------------------------------------------------------------------------
   // Row buffer
@@ -115,10 +110,12 @@ module hd_dwt_lift
 
   hd_dwt_beat_t       vs_beat;
   word_t        [1:0] vs_r;
-  product_t     [1:0] vs_product;
+  acc_t         [1:0] vs_low;
+  acc_t         [1:0] vs_high;
+  acc_t         [1:0] vs_product;
   hd_dwt_beat_t       vt_beat;
   word_t        [1:0] vt_r;
-  product_t     [1:0] vt_product;
+  acc_t         [1:0] vt_product;
   word_t        [1:0] vs_scaled;
 
   always_ff @(posedge clk) begin
@@ -131,10 +128,29 @@ module hd_dwt_lift
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      vs_product[c] = scale_product(vs_r[c], vs_beat.vhigh);
-    end
+  // Both constants are applied and the row's parity picks one
+  for (genvar c = 0; c < 2; c++) begin : g_vscale
+    hd_dwt_cmul #(
+        .IN_W    (DWT_W),
+        .OUT_W   (LIFT_ACC_W),
+        .CONSTANT(longint'(SCALE_LOW))
+    ) u_low (
+        .x     (vs_r[c]),
+        .addend(SCALE_ADDEND),
+        .y     (vs_low[c])
+    );
+
+    hd_dwt_cmul #(
+        .IN_W    (DWT_W),
+        .OUT_W   (LIFT_ACC_W),
+        .CONSTANT(longint'(SCALE_HIGH))
+    ) u_high (
+        .x     (vs_r[c]),
+        .addend(SCALE_ADDEND),
+        .y     (vs_high[c])
+    );
+
+    assign vs_product[c] = vs_beat.vhigh ? vs_high[c] : vs_low[c];
   end
 
   always_ff @(posedge clk) begin
@@ -148,7 +164,7 @@ module hd_dwt_lift
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       if (vt_beat.irreversible && !vt_beat.vsingle && !vt_beat.bypass) begin
-        vs_scaled[c] = scale_round(vt_product[c]);
+        vs_scaled[c] = word_t'(lift_word(vt_product[c]));
       end else begin
         vs_scaled[c] = vt_r[c];
       end
@@ -222,8 +238,8 @@ module hd_dwt_lift
   word_t        hs_high;
   logic         hs_high_v;
   logic         hs_scale;
-  product_t     hs_low_product;
-  product_t     hs_high_product;
+  acc_t         hs_low_product;
+  acc_t         hs_high_product;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -245,8 +261,26 @@ module hd_dwt_lift
   end
 
   assign hs_scale = hs_beat.irreversible && !hs_beat.hsingle && !hs_beat.bypass;
-  assign hs_low_product = scale_product(hs_low, 1'b0);
-  assign hs_high_product = scale_product(hs_high, 1'b1);
+
+  hd_dwt_cmul #(
+      .IN_W    (DWT_W),
+      .OUT_W   (LIFT_ACC_W),
+      .CONSTANT(longint'(SCALE_LOW))
+  ) u_hscale_low (
+      .x     (hs_low),
+      .addend(SCALE_ADDEND),
+      .y     (hs_low_product)
+  );
+
+  hd_dwt_cmul #(
+      .IN_W    (DWT_W),
+      .OUT_W   (LIFT_ACC_W),
+      .CONSTANT(longint'(SCALE_HIGH))
+  ) u_hscale_high (
+      .x     (hs_high),
+      .addend(SCALE_ADDEND),
+      .y     (hs_high_product)
+  );
 
   hd_dwt_beat_t ht_beat;
   word_t        ht_low;
@@ -254,8 +288,8 @@ module hd_dwt_lift
   word_t        ht_high;
   logic         ht_high_v;
   logic         ht_scale;
-  product_t     ht_low_product;
-  product_t     ht_high_product;
+  acc_t         ht_low_product;
+  acc_t         ht_high_product;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -303,8 +337,8 @@ module hd_dwt_lift
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      s5_low  <= ht_scale ? scale_round(ht_low_product) : ht_low;
-      s5_high <= ht_scale ? scale_round(ht_high_product) : ht_high;
+      s5_low  <= ht_scale ? word_t'(lift_word(ht_low_product)) : ht_low;
+      s5_high <= ht_scale ? word_t'(lift_word(ht_high_product)) : ht_high;
     end
   end
 

@@ -54,8 +54,12 @@ package hd_dwt_pkg;
   localparam int unsigned LIFT_FRACTION = 24;
   localparam int unsigned LIFT_CONST_W = 26;
   localparam int unsigned LIFT_SUM_W = DWT_W + 2;
-  localparam int unsigned LIFT_PRODUCT_W = LIFT_SUM_W + LIFT_CONST_W;
   localparam int unsigned LIFT_HALF = 1 << (LIFT_FRACTION - 1);
+
+  // A rounded product and its base are formed in one sum, of which only the
+  // word above the constant's fraction bits is kept, so the sum is carried
+  // modulo 2^LIFT_ACC_W (hd_dwt_cmul).
+  localparam int unsigned LIFT_ACC_W = LIFT_FRACTION + DWT_W;
 
   localparam logic signed [LIFT_CONST_W-1:0] LIFT_ALPHA = -26'sd26610918;
   localparam logic signed [LIFT_CONST_W-1:0] LIFT_BETA = -26'sd888859;
@@ -63,6 +67,17 @@ package hd_dwt_pkg;
   localparam logic signed [LIFT_CONST_W-1:0] LIFT_DELTA = 26'sd7440810;
   localparam logic signed [LIFT_CONST_W-1:0] SCALE_LOW = 26'sd13638083;
   localparam logic signed [LIFT_CONST_W-1:0] SCALE_HIGH = 26'sd10319448;
+
+  // Addend of a rounded product: the base word in the integer position and
+  // the rounding half below it
+  function automatic logic [LIFT_ACC_W-1:0] lift_addend(input logic [DWT_W-1:0] base);
+    return {base, LIFT_FRACTION'(LIFT_HALF)};
+  endfunction
+
+  // The word of a rounded sum, (c * (a + b) + 2^(F-1) + (x << F)) >>> F
+  function automatic logic [DWT_W-1:0] lift_word(input logic [LIFT_ACC_W-1:0] sum);
+    return DWT_W'(sum >> LIFT_FRACTION);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Vertical operations of one lifting pair

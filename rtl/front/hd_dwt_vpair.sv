@@ -24,18 +24,10 @@ module hd_dwt_vpair
 
   typedef logic signed [DWT_W-1:0] word_t;
   typedef logic signed [LIFT_SUM_W-1:0] wide_t;
-  typedef logic signed [LIFT_PRODUCT_W-1:0] product_t;
+  typedef logic [LIFT_ACC_W-1:0] acc_t;
 
   localparam logic signed [LIFT_CONST_W-1:0] PREDICT = (PAIR == 0) ? LIFT_ALPHA : LIFT_GAMMA;
   localparam logic signed [LIFT_CONST_W-1:0] UPDATE = (PAIR == 0) ? LIFT_BETA : LIFT_DELTA;
-
-
-  // Rounded Q24 product added to a base, in one three-input sum
-  function automatic word_t add_product(input word_t base, input product_t product);
-    product_t sum;
-    sum = product + product_t'(LIFT_HALF) + (product_t'(base) <<< LIFT_FRACTION);
-    return word_t'(sum >>> LIFT_FRACTION);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Line state
@@ -143,7 +135,7 @@ module hd_dwt_vpair
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: predict product
+  // Stage 2: predict product, with the odd sample and the rounding half
   // ---------------------------------------------------------------------------
 
   hd_dwt_beat_t       p2_beat;
@@ -152,7 +144,7 @@ module hd_dwt_vpair
   word_t        [1:0] p2_odd;
   word_t        [1:0] p2_detail;
   wide_t        [1:0] p2_sum;
-  product_t     [1:0] p2_product;
+  acc_t         [1:0] p2_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -172,10 +164,16 @@ module hd_dwt_vpair
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      p2_product[c] = product_t'(PREDICT) * product_t'(p2_sum[c]);
-    end
+  for (genvar c = 0; c < 2; c++) begin : g_predict
+    hd_dwt_cmul #(
+        .IN_W    (LIFT_SUM_W),
+        .OUT_W   (LIFT_ACC_W),
+        .CONSTANT(longint'(PREDICT))
+    ) u_predict (
+        .x     (p2_sum[c]),
+        .addend(lift_addend(p2_odd[c])),
+        .y     (p2_acc[c])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -189,7 +187,7 @@ module hd_dwt_vpair
   word_t        [1:0] p3_odd;
   word_t        [1:0] p3_detail;
   wide_t        [1:0] p3_sum;
-  product_t     [1:0] p3_product;
+  acc_t         [1:0] p3_acc;
   word_t        [1:0] p3_dn;
   wide_t        [1:0] p3_update_sum;
   logic               p3_data;
@@ -209,7 +207,7 @@ module hd_dwt_vpair
       p3_odd     <= p2_odd;
       p3_detail  <= p2_detail;
       p3_sum     <= p2_sum;
-      p3_product <= p2_product;
+      p3_acc     <= p2_acc;
     end
   end
 
@@ -220,7 +218,7 @@ module hd_dwt_vpair
       word_t left;
       word_t right;
       if (p3_beat.irreversible) begin
-        p3_dn[c] = add_product(p3_odd[c], p3_product[c]);
+        p3_dn[c] = word_t'(lift_word(p3_acc[c]));
       end else begin
         p3_dn[c] = p3_odd[c] - word_t'(p3_sum[c] >>> 1);
       end
@@ -245,7 +243,7 @@ module hd_dwt_vpair
   assign detail_data = p3_dn;
 
   // ---------------------------------------------------------------------------
-  // Stage 4: update product
+  // Stage 4: update product, with the even sample and the rounding half
   // ---------------------------------------------------------------------------
 
   hd_dwt_beat_t       p4_beat;
@@ -255,7 +253,7 @@ module hd_dwt_vpair
   word_t        [1:0] p4_detail;
   word_t        [1:0] p4_dn;
   wide_t        [1:0] p4_sum;
-  product_t     [1:0] p4_product;
+  acc_t         [1:0] p4_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -276,10 +274,16 @@ module hd_dwt_vpair
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      p4_product[c] = product_t'(UPDATE) * product_t'(p4_sum[c]);
-    end
+  for (genvar c = 0; c < 2; c++) begin : g_update
+    hd_dwt_cmul #(
+        .IN_W    (LIFT_SUM_W),
+        .OUT_W   (LIFT_ACC_W),
+        .CONSTANT(longint'(UPDATE))
+    ) u_update (
+        .x     (p4_sum[c]),
+        .addend(lift_addend(p4_even[c])),
+        .y     (p4_acc[c])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -294,7 +298,7 @@ module hd_dwt_vpair
   word_t        [1:0] p5_detail;
   word_t        [1:0] p5_dn;
   wide_t        [1:0] p5_sum;
-  product_t     [1:0] p5_product;
+  acc_t         [1:0] p5_acc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -312,7 +316,7 @@ module hd_dwt_vpair
       p5_detail  <= p4_detail;
       p5_dn      <= p4_dn;
       p5_sum     <= p4_sum;
-      p5_product <= p4_product;
+      p5_acc     <= p4_acc;
     end
   end
 
@@ -322,7 +326,7 @@ module hd_dwt_vpair
     for (int c = 0; c < 2; c++) begin
       word_t smooth;
       if (p5_beat.irreversible) begin
-        smooth = add_product(p5_even[c], p5_product[c]);
+        smooth = word_t'(lift_word(p5_acc[c]));
       end else begin
         smooth = p5_even[c] + word_t'((p5_sum[c] + wide_t'(2)) >>> 2);
       end

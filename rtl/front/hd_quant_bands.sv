@@ -99,7 +99,7 @@ module hd_quant_bands
   assign divisor      = 12'd2048 + 12'(mantissa);
   assign dividend_bit = (divide_step == 6'd0);
   assign trial        = {remainder[11:0], dividend_bit};
-  assign shift_amount = 6'(6'd29 + 6'(cfg.precision) - 6'(exponent));
+  assign shift_amount = 6'(6'(QUANT_SHIFT_BASE) + 6'(cfg.precision) - 6'(exponent));
 
   logic     [ 4:0] level;
   logic            x_high;

@@ -20,6 +20,10 @@ package hd_quant_pkg;
   localparam int unsigned RECIP_W = 22;
   localparam int unsigned PRODUCT_W = DWT_W + RECIP_W;
 
+  // m = (|y| * r) >> (QUANT_SHIFT_BASE + B - eps): the reciprocal's 2^32 less
+  // the mantissa's 2^11, and the word's fraction bits
+  localparam int unsigned QUANT_SHIFT_BASE = 32 - 11 + DWT_FRAC;
+
   // ---------------------------------------------------------------------------
   // One band of the component being quantized
   // ---------------------------------------------------------------------------

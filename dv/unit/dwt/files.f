@@ -7,6 +7,7 @@ rtl/lib/hd_fifo.sv
 rtl/lib/hd_ram_2p.sv
 rtl/front/hd_dwt_pkg.sv
 rtl/front/hd_dwt_out.sv
+rtl/front/hd_dwt_cmul.sv
 rtl/front/hd_dwt_vpair.sv
 rtl/front/hd_dwt_hpair.sv
 rtl/front/hd_dwt_lift.sv

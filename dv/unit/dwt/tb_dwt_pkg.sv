@@ -35,7 +35,12 @@ package tb_dwt_pkg;
           samples[c][y] = new[width()];
           for (int x = 0; x < width(); x++) begin
             samples[c][y][x] = $signed($urandom_range(2 * magnitude, 0)) - magnitude;
-            if (irreversible[c]) samples[c][y][x] = samples[c][y][x] * 256;
+            // A 9/7 word holds a sample of at most 16 bits with 12 fraction bits
+            if (irreversible[c]) begin
+              if (samples[c][y][x] > 32767) samples[c][y][x] = 32767;
+              if (samples[c][y][x] < -32768) samples[c][y][x] = -32768;
+              samples[c][y][x] = samples[c][y][x] * 4096;
+            end
           end
         end
       end

@@ -194,7 +194,7 @@ module tb_ingest;
       int r, g, b;
       longint sum;
       if (!(mct && c < 3)) begin
-        return irreversible[c] ? sample (c, x, y) * 256 : sample (c, x, y);
+        return irreversible[c] ? sample (c, x, y) * 4096 : sample (c, x, y);
       end
       r = sample (0, x, y);
       g = sample (1, x, y);
@@ -212,7 +212,7 @@ module tb_ingest;
         1: sum = -176947 * longint'(r) - 347351 * longint'(g) + 524288 * longint'(b);
         default: sum = 524288 * longint'(r) - 439028 * longint'(g) - 85260 * longint'(b);
       endcase
-      return int'((sum + 2048) >>> 12);
+      return int'((sum + 128) >>> 8);
     endfunction
   endclass
 

@@ -177,7 +177,7 @@ module tb_quant;
             int mu = cfg.steps[tile.bands.size()-band_count(tile, c)][10:0];
             bd.mb    = cfg.guard + eps - 1;
             bd.recip = (longint'(1) << 32) / (2048 + mu);
-            bd.shift = 29 + cfg.precision - eps;
+            bd.shift = 33 + cfg.precision - eps;
           end else begin
             bd.mb    = cfg.guard + cfg.precision + rct + gain - 1;
             bd.recip = 1;
@@ -413,8 +413,9 @@ module tb_quant;
             bt.count = (left >= 2 && $urandom_range(0, 4) != 0) ? 2 : 1;
             for (int w = 0; w < bt.count; w++) begin
               if (tile_is_irreversible(t, c)) begin
-                bt.value[w] = $urandom_range(0, (1 << (t.job.comp[c].precision + 7)) - 1) >>
-                    $urandom_range(0, t.job.comp[c].precision + 7);
+                // Up to half the sample range, with the word's 12 fraction bits
+                bt.value[w] = $urandom_range(0, (1 << (t.job.comp[c].precision + 11)) - 1) >>
+                    $urandom_range(0, t.job.comp[c].precision + 11);
               end else begin
                 bt.value[w] = $urandom_range(0, (1 << bd.mb) - 1) >> $urandom_range(0, bd.mb);
               end
