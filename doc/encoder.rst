@@ -61,10 +61,11 @@ signedness and transform. Reversible components use the RCT of T.800
 Irreversible components use the ICT with the constants below, in Q20 (20
 fraction bits). The inputs R, G and B are the level-shifted integers, at most
 16 bits signed. The three products and their sum are exact (38 bits signed
-suffice), and every output has the 9/7 word format of section 3.2 (8 fraction
-bits), computed as (c_R * R + c_G * G + c_B * B + 2048) >>> 12, where >>> is
-an arithmetic shift. The constants are T.800's ICT coefficients rounded to the
-nearest multiple of 2^-20, so the Cb row sums to -10 and not to zero.
+suffice), and every output has the 9/7 word format of section 3.2 (12
+fraction bits), computed as (c_R * R + c_G * G + c_B * B + 128) >>> 8, where
+>>> is an arithmetic shift. The constants are T.800's ICT coefficients
+rounded to the nearest multiple of 2^-20, so the Cb row sums to -10 and not
+to zero.
 
 .. list-table::
    :header-rows: 1
@@ -87,7 +88,7 @@ nearest multiple of 2^-20, so the Cb row sums to -10 and not to zero.
      - -85260
 
 A reversible component without MCT enters the transform as an integer; an
-irreversible one as x << 8.
+irreversible one as x << 12.
 
 3. Wavelet Transform
 ====================
@@ -117,7 +118,7 @@ case of 16-bit RCT input over five levels needs 26.
 3.2 Irreversible 9/7
 --------------------
 
-Words are 32 bits, signed, with 8 fraction bits. The lifting and scaling
+Words are 32 bits, signed, with 12 fraction bits. The lifting and scaling
 constants are in Q24 (24 fraction bits, 26 bits signed). A lifting step adds
 to each sample of one parity the rounded product of its constant c with the
 sum of the two neighbouring samples a and b of the other parity:
@@ -155,9 +156,11 @@ listed below.
      - 10319448
 
 Nothing is saturated. For components of up to 16 bits every word stays below
-2^27 in magnitude over five levels, so no word and no sum wraps. With this
-normalization the nominal range of every band is the component precision, so
-R_b = B in the step size formula of section 4.
+2^30 in magnitude over five levels (the largest gain from a sample to any
+value of the transform is 6.69, so the bound is 2^15 * 6.69 * 2^12 =
+2^29.74), so no word and no sum wraps. With this normalization the nominal
+range of every band is the component precision, so R_b = B in the step size
+formula of section 4.
 
 4. Quantization
 ===============
@@ -176,11 +179,12 @@ magnitude bit count is Mb = G + eps_b - 1, where G is the guard bit count.
 Band b has the descriptor's exponent eps_b and mantissa mu_b, and step
 2^(B - eps_b) * (1 + mu_b / 2^11). At job start the quantizer computes
 r_b = floor(2^32 / (2048 + mu_b)) with a sequential divider. A coefficient y
-with 8 fraction bits becomes the magnitude
+with 12 fraction bits becomes the magnitude
 
-* m = (|y| * r_b) >> (29 + B - eps_b)
+* m = (|y| * r_b) >> (33 + B - eps_b)
 
-where a negative shift amount is a left shift. Mb = G + eps_b - 1.
+The shift amount is at least 3, because eps_b is at most 31 and B at least
+1. Mb = G + eps_b - 1.
 
 4.3 Coefficient word
 --------------------

@@ -36,7 +36,7 @@ coefficients of one row of one band. The fields of a beat are listed below.
      - Last beat of the component
 
 Coefficients are in the transform word format: a plain integer for 5/3 and a
-value with 8 fraction bits for 9/7.
+value with 12 fraction bits for 9/7.
 
 1.1 Beat order
 --------------
@@ -174,16 +174,16 @@ the shifted samples of source components 0, 1 and 2.
      - Irreversible
    * - No component transform
      - x
-     - x << 8
+     - x << 12
    * - 0 under MCT
      - floor((R + 2G + B) / 4)
-     - (313524 R + 615514 G + 119538 B + 2048) >>> 12
+     - (313524 R + 615514 G + 119538 B + 128) >>> 8
    * - 1 under MCT
      - B - G
-     - (-176947 R - 347351 G + 524288 B + 2048) >>> 12
+     - (-176947 R - 347351 G + 524288 B + 128) >>> 8
    * - 2 under MCT
      - R - G
-     - (524288 R - 439028 G - 85260 B + 2048) >>> 12
+     - (524288 R - 439028 G - 85260 B + 128) >>> 8
 
 The ICT constants are in Q20. Each product of an 18-bit sample with a 21-bit
 constant is kept whole, and the three products are summed on 41 bits before
@@ -257,11 +257,23 @@ and odd samples and computes a predict step on the odd samples, then an
 update step on the even samples. The 5/3 transform is one pair (A). The 9/7
 transform runs pair A with alpha and beta, then pair B with gamma and delta
 on the output of pair A, then scales low values by 1/K and high values by
-K/2. The constants are in Q24 and 26 bits wide. The sum of two neighbours
-(34 bits) is multiplied whole into a 60-bit product, which is rounded as the
-encoder specification gives. The 5/3
+K/2. The constants are in Q24 and 26 bits wide. The 5/3
 rows pass pair B and the scaling stages unchanged, so both transforms see the
 same pipeline.
+
+Every product with a constant is built by ``hd_dwt_cmul`` as a sum of shifted
+operands. The constant is recoded into canonical signed digits (at most
+one nonzero digit in any two neighbours), which leaves 7 to 11 nonzero digits
+for the six Q24 constants. Each nonzero digit gives one row, the operand or
+its complement shifted to the digit's position. The +1 of every complement,
+the rounding half 2^23 and, for a lifting step, the word being updated
+shifted up by 24 bits are further rows. A tree of full adders reduces the
+rows to two in four or five levels, and one carry-propagate adder adds them.
+A lifting step keeps only the 32-bit word above the 24 fraction bits of the
+sum, so the sum is formed modulo 2^56, which gives the same word as the
+encoder specification's exact product, rounding and addition. Each constant
+product is its own module instance, so synthesis maps each one apart from
+the pipeline around it.
 
 Whole-sample symmetric extension is applied at each pair, which gives the
 same result as extending the input signal, because every step is symmetric
@@ -329,8 +341,9 @@ up, and the engine cannot deadlock.
 3.5 Pipeline
 ------------
 
-The stages of a beat are listed below. Every multiply has a stage of its own
-and is rounded in the next one.
+The stages of a beat are listed below. Every constant product has a stage
+of its own, in which it is summed with the rounding half and the word it
+updates. The next stage takes the result's upper 32 bits.
 
 .. list-table::
    :header-rows: 1
@@ -408,7 +421,7 @@ memories for 9/7 instead of six, 320 kbit with the row buffers. It needs a new
 order of the vertical steps and was not made. A narrower word saves macro
 area only at 24 bits a sample or fewer, where the pair word fits a 1,024 x 32
 and a 1,024 x 16 two-port macro, and 24 bits cannot hold the 9/7 values of a
-16-bit component with their 8 fraction bits.
+16-bit component with their 12 fraction bits.
 
 3.7 Throughput
 --------------
@@ -436,21 +449,143 @@ The input rate over a whole tile cannot pass 1.5 samples a clock with one
 engine at two samples a clock, because the deeper levels take a third of the
 engine's time. Short tiles pay more for the flush jobs of each level.
 
-3.8 Constant widths
--------------------
+3.8 Word and constant widths
+----------------------------
 
-The lifting and scaling constants carry 24 fraction bits and the ICT
-constants 20. The widths were chosen with ``scripts/dwt_width.py``, which
-also prints the constants. It runs the specified fixed-point path (ICT, five
-levels of 9/7 on words with 8 fraction bits, the quantizer's reciprocal and
-shift) and a double-precision ICT and 9/7 model on the same images, and
-reconstructs both at the band midpoints with the exact double-precision
-inverse. The images are 128 x 128, a smooth field with noise and full-scale
-noise, at every precision from 1 to 16, signed and unsigned, with and
-without the ICT. The finest step of a band is 2^(B - eps_b) with eps_b the
-smaller of B + 16 and 30, the finest that the step exponent and plane
-limits allow with one guard bit. The quantities of each run are listed
-below, each the worst case over all images.
+The 9/7 word carries 12 fraction bits, the lifting and scaling constants 24
+and the ICT constants 20, and the quantizer's reciprocal is floor(2^32 /
+(2048 + mu)), 22 bits. ``scripts/dwt_width.py`` (``make widths``) chose them.
+It runs the specified fixed-point path (ICT, 9/7 lifting on words with 12
+fraction bits, the quantizer's reciprocal and shift) against a
+double-precision ICT and 9/7 model at the same steps, reconstructs both at
+the band midpoints with the exact double-precision inverse, and prints the
+constants (``--constants``).
+
+3.8.1 Word
+~~~~~~~~~~
+
+The largest gain from a sample to any value of the transform, lifting steps
+included, is 6.69 over five levels, taken from the L1 norm of every value's
+filter. A 16-bit component therefore keeps every word below 2^15 * 6.69 *
+2^12 = 2^29.74, and the ICT's largest row sum of 1.00001 does not change
+that. Twelve fraction bits leave a factor of 2.4 below 2^31; thirteen would
+leave 1.2, and fourteen do not fit. ``make widths`` prints the bound and fails
+when it reaches 2^31.
+
+The word's fraction bits were the largest error term of the path. The
+testbench records the samples and the model's indices of every 9/7 check,
+and ``scripts/dwt_width.py --case`` runs the path on such a record: it first
+checks that the specified path gives the recorded indices, then measures
+each term alone with every other term wide (16 fraction bits, constants of
+28 bits, a 43-bit reciprocal numerator), and the specified path with other
+word widths. The results on tile ``lossy_0`` of ``model_lossy_accuracy``
+(three 16-bit components under the ICT, four levels, steps a quarter of an
+LSB at the band gain) are listed below. The columns are the largest PSNR
+difference of a component against the double model, the indices that differ
+from the double quantizer's over the three components, and the largest mean
+square of the error field, the fixed-point coefficients' error (the
+reciprocal's included) brought back by the double inverse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - 8-bit word: dB, indices, field
+     - 12-bit word: dB, indices, field
+   * - Specified
+     - 0.272, 69, 7.7e-4
+     - 0.167, 15, 2.2e-4
+   * - Every term wide
+     - 0.391, 2, 8.0e-7
+     - 0.391, 2, 8.0e-7
+   * - Word alone (8 or 12 fraction bits)
+     - 0.138, 83, 6.1e-4
+     - 0.391, 5, 2.7e-6
+   * - ICT output alone (the word's fraction bits)
+     - 0.520, 19, 6.1e-6
+     - 0.365, 1, 7.9e-7
+   * - Lifting and scaling constants, Q24, alone
+     - 0.118, 8, 2.0e-4
+     - 0.118, 8, 2.0e-4
+   * - Scaling constants, Q24, alone
+     - 0, 0, 7.0e-6
+     - 0, 0, 7.0e-6
+   * - ICT constants, Q20, alone
+     - 0.416, 3, 1.1e-4
+     - 0.416, 3, 1.1e-4
+   * - Reciprocal floor(2^32 / (2048 + mu)) alone
+     - 0.391, 3, 4.1e-5
+     - 0.391, 3, 4.1e-5
+
+The specified path with other word widths gives the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word fraction bits
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14 to 16
+   * - Difference (dB)
+     - 0.272
+     - 0.365
+     - 0.071
+     - 0.167
+     - 0.167
+     - 0.118
+     - 0.118
+   * - Indices that differ
+     - 69
+     - 46
+     - 22
+     - 18
+     - 15
+     - 10
+     - 12
+   * - Error field
+     - 7.7e-4
+     - 3.6e-4
+     - 2.6e-4
+     - 2.4e-4
+     - 2.2e-4
+     - 2.0e-4
+     - 2.1e-4
+
+With 8 fraction bits the word alone moved 83 indices, against at most 8 for
+each other term, and its error field was three times the next term's. With
+12 bits the specified path moves 15 indices and passes the rule on all six
+tiles of the test. The LL index of Cb that differed before, which alone
+cost component 1 about 0.13 dB, stays: its error falls from 0.022 to 0.0035
+of a step, and it lies 0.020 of a step from its threshold. Beyond 12 bits
+the word gains little, because the Q24 lifting constants now have the
+largest error field, followed by the Q20 ICT constants and the reciprocal.
+
+The difference on this tile is decided by single indices rather than by the
+size of the error. Its double-model error is only 0.10 to 0.24 square LSB,
+mostly from rounding the output to integers, so one index of a deep band
+moved by one step changes how a few hundred samples round. A Cb coefficient
+of level 4 HL lies 0.00038 of a step above a threshold. The specified path
+leaves it there, but every path with lifting constants of 28 bits or more
+puts it below, which costs component 1 0.39 to 0.42 dB: the path with every
+term wide misses the rule by 0.19 dB with two indices moved. On 40 random
+tiles of the same kind (48 x 40, three 16-bit components, ICT, four levels,
+random mantissas), the rule held on 10 with the former 8-bit word, 25 with
+12 bits, 35 with 12 bits, 28-bit lifting constants, 24-bit ICT constants
+and a 30-bit reciprocal, and 38 with every term wide.
+
+3.8.2 Constants
+~~~~~~~~~~~~~~~
+
+The constant sweep runs on 128 x 128 images, a smooth field with noise and
+full-scale noise, at every precision from 1 to 16, signed and unsigned, with
+and without the ICT, over five levels. The finest step of a band is
+2^(B - eps_b) with eps_b the smaller of B + 16 and 30, the finest that the
+step exponent and plane limits allow with one guard bit. The quantities of
+each run are listed below, each the worst case over all images.
 
 .. list-table::
    :header-rows: 1
@@ -462,8 +597,7 @@ below, each the worst case over all images.
        rounding to integers, in square LSB
    * - Floor loss
      - 10 log10(1 + Added), the PSNR loss that the added error costs a
-       component whose double-model error is 1 square LSB, the smallest
-       error at which the testbench judges the 0.2 dB rule
+       component whose double-model error is 1 square LSB
    * - Deviation
      - Largest difference of one sample between the two reconstructions,
        in LSB
@@ -490,122 +624,170 @@ which stands in for exact values.
      - Other loss (dB)
    * - 14
      - 28
-     - 6.199
-     - 8.57
-     - 13.56
+     - 6.2
+     - 8.6
+     - 13.6
      - infinite
    * - 15
      - 28
-     - 1.292
-     - 3.60
-     - 2.72
+     - 1.29
+     - 3.6
+     - 2.71
      - infinite
    * - 16
      - 28
-     - 13.962
-     - 11.75
-     - 9.70
+     - 14
+     - 12
+     - 9.71
      - infinite
    * - 17
      - 28
-     - 2.351
-     - 5.25
-     - 3.96
+     - 2.35
+     - 5.3
+     - 3.95
      - infinite
    * - 18
      - 28
-     - 5.266
-     - 7.97
-     - 5.31
+     - 5.26
+     - 8
+     - 5.28
      - infinite
    * - 19
      - 28
-     - 0.390
-     - 1.43
-     - 1.54
+     - 0.389
+     - 1.4
+     - 1.52
      - infinite
    * - 20
      - 28
      - 0.123
-     - 0.50
-     - 0.84
+     - 0.5
+     - 0.817
      - infinite
    * - 21
      - 28
-     - 0.060
+     - 0.0594
      - 0.25
-     - 0.57
+     - 0.54
      - infinite
    * - 22
      - 28
-     - 0.0043
-     - 0.019
-     - 0.19
+     - 0.00373
+     - 0.016
+     - 0.12
      - 0
    * - 23
      - 28
-     - 0.0057
-     - 0.025
-     - 0.24
+     - 0.0051
+     - 0.022
+     - 0.159
      - 0
    * - 24
      - 28
-     - 0.0010
-     - 0.004
-     - 0.16
+     - 0.00048
+     - 0.0021
+     - 0.0559
      - 0
-   * - 25 to 28
+   * - 25
      - 28
-     - 0.0005 to 0.0006
-     - 0.002 to 0.003
-     - 0.17
+     - 0.00012
+     - 0.0005
+     - 0.0289
+     - 0
+   * - 26
+     - 28
+     - 4e-05
+     - 0.0002
+     - 0.0177
+     - 0
+   * - 27
+     - 28
+     - 0
+     - 0
+     - 0.0104
+     - 0
+   * - 28
+     - 28
+     - 0
+     - 0
+     - 0.01
      - 0
    * - 28
      - 14
-     - 0.507
-     - 1.78
-     - 2.60
+     - 0.508
+     - 1.8
+     - 2.61
      - infinite
    * - 28
      - 15
      - 0.241
      - 0.94
-     - 1.64
+     - 1.63
      - infinite
    * - 28
      - 16
-     - 0.067
+     - 0.0662
      - 0.28
-     - 0.74
+     - 0.733
      - infinite
    * - 28
      - 17
-     - 0.026
+     - 0.0255
      - 0.11
-     - 0.49
+     - 0.451
      - 0
    * - 28
      - 18
-     - 0.0028
-     - 0.012
-     - 0.20
+     - 0.00239
+     - 0.01
+     - 0.14
      - 0
    * - 28
      - 19
-     - 0.0010
-     - 0.004
-     - 0.18
+     - 0.00056
+     - 0.0024
+     - 0.103
      - 0
    * - 28
-     - 20 to 24
-     - 0.0005 to 0.0006
-     - 0.002 to 0.003
-     - 0.17
+     - 20
+     - 0.00011
+     - 0.0005
+     - 0.0391
      - 0
+   * - 28
+     - 21
+     - 8e-05
+     - 0.0004
+     - 0.0287
+     - 0
+   * - 28
+     - 22
+     - 1e-05
+     - 0
+     - 0.0113
+     - 0
+   * - 28
+     - 23
+     - 1e-05
+     - 0
+     - 0.0118
+     - 0
+   * - 28
+     - 24
+     - 0
+     - 0
+     - 0.0103
+     - 0
+   * - 14
+     - 14
+     - 7.11
+     - 9.1
+     - 13.6
+     - infinite
 
-The chosen widths, 24 lifting bits and 20 ICT bits, were run at the finest
-steps and at coarser steps of the same size for every band. The results are
-listed below, with the previous widths of 14 bits for comparison.
+The chosen widths were run at the finest steps and at coarser steps of the
+same size for every band. The results are listed below, with widths of 14
+bits for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -617,99 +799,90 @@ listed below, with the previous widths of 14 bits for comparison.
      - Deviation
      - Judged loss (dB)
      - Other loss (dB)
-   * - 14 and 14
-     - finest
-     - 7.109
-     - 9.09
-     - 13.56
-     - none judged
-     - infinite
    * - 24 and 20
      - finest
-     - 0.0009
-     - 0.004
-     - 0.18
+     - 0.00047
+     - 0.002
+     - 0.0628
      - none judged
      - 0
    * - 24 and 20
      - 2^-8
-     - 0.0012
-     - 0.005
-     - 0.23
+     - 0.00054
+     - 0.0023
+     - 0.0852
      - none judged
      - 0
    * - 24 and 20
      - 2^-4
-     - 0.012
-     - 0.054
-     - 0.93
+     - 0.0046
+     - 0.02
+     - 0.548
      - none judged
-     - infinite
+     - 1.55
    * - 24 and 20
      - 2^-3
-     - 0.031
-     - 0.13
-     - 1.27
+     - 0.00881
+     - 0.038
+     - 0.858
      - none judged
-     - 4.44
+     - 1.53
    * - 24 and 20
      - 2^-2
-     - 0.074
-     - 0.31
-     - 2.16
+     - 0.0297
+     - 0.13
+     - 1.53
      - none judged
-     - 0.18
+     - 0.12
    * - 24 and 20
      - 2^-1
-     - 0.19
-     - 0.77
-     - 5.52
-     - 0.176
-     - 0.10
+     - 0.0668
+     - 0.28
+     - 2.85
+     - 0.071
+     - 0.08
    * - 24 and 20
      - 1
-     - 0.53
-     - 1.86
-     - 6.47
-     - 0.098
-     - 0.0001
-   * - 24 and 20
-     - 4
-     - 4.48
-     - 7.39
-     - 28.5
-     - 0.032
+     - 0.145
+     - 0.59
+     - 5.26
+     - 0.049
      - 0
    * - 24 and 20
-     - 16
-     - 13.0
-     - 11.45
-     - 97.6
-     - 0.028
+     - 2^2
+     - 0.333
+     - 1.2
+     - 19.3
+     - 0.002
      - 0
    * - 24 and 20
-     - 64
-     - 131.5
-     - 21.22
-     - 281
-     - 0.007
+     - 2^4
+     - 2.1
+     - 4.9
+     - 61.8
+     - 0.002
+     - 0
+   * - 24 and 20
+     - 2^6
+     - 24
+     - 14
+     - 229
+     - 0.001
      - 0
 
-At the finest steps the added error is 0.0009 square LSB and no sample moves
-by more than 0.18 LSB, so every integer sample equals the double model's.
-The floor loss of 0.004 dB leaves a margin of 0.196 dB to the 0.2 dB rule.
-Fourteen bits leave samples up to 13.6 LSB apart on 16-bit components.
+At the finest steps the added error is 0.0005 square LSB and no sample moves
+by more than 0.063 LSB, so every integer sample equals the double model's.
+The floor loss of 0.002 dB leaves a margin of 0.198 dB to the 0.2 dB rule
+(``make widths``). Fourteen bits leave samples up to 13.6 LSB apart on 16-bit
+components.
 
-From steps of about 2^-4 the 8 fraction bits of the word move a few
-coefficients across a quantizer threshold, and Added and Deviation measure
-those moves rather than the constants. Where the double model is nearly
-lossless, a few samples that differ by one change the PSNR by several
-decibels (4.44 dB at 2^-3), but such components lie below the judging
-threshold. The largest judged loss is 0.176 dB at a step of 2^-1 (a 13-bit
-signed smooth image under the ICT), a margin of 0.024 dB. It comes from
-threshold moves more than from the constants, because constants of 28 bits
-give 0.109 dB at that step. Twenty-two lifting bits give 0.22 dB at a step
-of 1, which is why 24 bits were chosen over 22.
+From steps of about 2^-4 the word's fraction bits move a few coefficients
+across a quantizer threshold, and Added and Deviation measure those moves
+rather than the constants. Where the double model is nearly lossless, a few
+samples that differ by one change the PSNR by more than a decibel (1.55 dB at
+2^-4), but such components lie below the judging threshold. The largest
+judged loss is 0.071 dB at a step of 2^-1, a margin of 0.129 dB, against
+0.176 dB with the former 8-bit word.
 
 3.9 Flush and reset
 -------------------

@@ -73,7 +73,8 @@ The parameter is listed below.
 Each band has a reciprocal r and a shift s in the band table. A coefficient y
 becomes the magnitude m = (\|y\| * r) >> s. For a reversible band r is 1 and
 s is 0, so m = \|y\|. For an irreversible band r = floor(2^32 / (2048 +
-mu_b)) and s = 29 + B - eps_b, as the encoder specification gives. The
+mu_b)) and s = 33 + B - eps_b, as the encoder specification gives for words
+with 12 fraction bits (``QUANT_SHIFT_BASE`` in ``hd_quant_pkg``). The
 reciprocal is found by a restoring divider in the band setup, one quotient
 bit a clock.
 

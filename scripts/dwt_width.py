@@ -5,13 +5,14 @@
 # =============================================================================
 import argparse
 import math
+import pathlib
 import sys
 
 import numpy as np
 
 LEVELS = 5
 SIZE = 128
-WORD_FRACTION = 8
+WORD_FRACTION = 12
 WORD_BITS = 32
 LIFT_CHOSEN = 24
 ICT_CHOSEN = 20
@@ -136,7 +137,7 @@ def synthesise(coefficients):
 
 def quantize_fixed(coefficients, precision, exponent):
     reciprocal = (1 << 32) // 2048
-    shift = 29 + precision - exponent
+    shift = 21 + WORD_FRACTION + precision - exponent
     magnitude = np.abs(coefficients) * reciprocal
     magnitude = magnitude >> shift if shift >= 0 else magnitude << -shift
     return np.sign(coefficients) * magnitude
@@ -293,6 +294,288 @@ def print_constants(lift_fraction, ict_fraction):
         print(f"{name:<10} " + " ".join(f"{v:>10d}" for v in values))
 
 
+# -----------------------------------------------------------------------------
+# Worst-case word magnitude
+# -----------------------------------------------------------------------------
+
+def l1_gains(levels=LEVELS, length=2048):
+    """Largest L1 norm, over positions, of the filter from the input to every
+    value of each level: the input, each lifting step, the low and the high
+    outputs. Rows are positions and columns input samples."""
+    current = np.eye(length)
+    gains = []
+    for _ in range(levels):
+        x = current.copy()
+        n = x.shape[0]
+        k = np.arange(n)
+        left = np.abs(k - 1)
+        right = np.where(k + 1 >= n, 2 * (n - 1) - (k + 1), k + 1)
+        steps = []
+        for c, parity in zip(LIFT, (1, 0, 1, 0)):
+            sel = k[k % 2 == parity]
+            x[sel] = x[sel] + c * (x[left[sel]] + x[right[sel]])
+            steps.append(np.abs(x).sum(axis=1).max())
+        low = x[k % 2 == 0] * SCALE[0]
+        high = x[k % 2 == 1] * SCALE[1]
+        gains.append({"input": np.abs(current).sum(axis=1).max(), "lift": max(steps),
+                      "low": np.abs(low).sum(axis=1).max(), "high": np.abs(high).sum(axis=1).max()})
+        current = low
+    return gains
+
+
+def word_bound():
+    """Largest 9/7 word of a 16-bit component, ICT output included, at
+    WORD_FRACTION fraction bits. The 2-D filters are separable, so each value's
+    gain is the product of its vertical and horizontal gains."""
+    worst = 0.0
+    for g in l1_gains():
+        vertical = g["lift"] * g["input"]
+        horizontal = max(g["low"], g["high"]) * max(g["lift"], g["low"], g["high"])
+        worst = max(worst, vertical, horizontal)
+    ict_gain = max(np.abs(ICT).sum(axis=1))
+    peak = worst * ict_gain * 2.0 ** 15 * 2.0 ** WORD_FRACTION
+    return worst, peak
+
+
+# -----------------------------------------------------------------------------
+# Terms of the fixed-point path on a recorded tile
+# -----------------------------------------------------------------------------
+
+# The testbench writes <case>.params and <case>.source for every 9/7 check
+# (build/tb_top/<test>_s<seed>/). The specified path is run on the recorded
+# samples and must give the model's recorded indices. Each term is then
+# measured alone, with every other term wide, and the specified path with a
+# wider word. Reconstruction is the double model's own (hd_tb_recon97.py).
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "tb"))
+
+
+class Path:
+    """Widths of one fixed-point forward path. recip is the bit count of
+    the reciprocal's numerator 2^recip; ict_out the ICT output's fraction."""
+
+    def __init__(self, word=WORD_FRACTION, lift=LIFT_CHOSEN, scale=None, ict=ICT_CHOSEN,
+                 ict_out=None, recip=32):
+        self.word = word
+        self.lift = lift
+        self.scale = lift if scale is None else scale
+        self.ict = ict
+        self.ict_out = word if ict_out is None else ict_out
+        self.recip = recip
+
+
+SPECIFIED = dict(word=WORD_FRACTION, lift=LIFT_CHOSEN, ict=ICT_CHOSEN, recip=32)
+WIDE = dict(word=16, lift=EXACT, ict=EXACT, recip=43)
+
+
+def rounded_shift(value, shift):
+    return (value + (1 << (shift - 1))) // (1 << shift)
+
+
+def lift_fixed_1d(x, start, path):
+    """The model's lifting of one signal (whole-sample symmetric extension),
+    on exact integers."""
+    n = len(x)
+    if n == 1:
+        return x
+    x = x.copy()
+    k = np.arange(n)
+    left = np.abs(k - 1)
+    right = np.where(k + 1 >= n, 2 * (n - 1) - (k + 1), k + 1)
+    parity = (start + k) & 1
+    for c, odd in zip(LIFT, (1, 0, 1, 0)):
+        sel = np.nonzero(parity == odd)[0]
+        x[sel] = x[sel] + rounded_shift(quantize(c, path.lift) * (x[left[sel]] + x[right[sel]]),
+                                        path.lift)
+    even = parity == 0
+    x[even] = rounded_shift(quantize(SCALE[0], path.scale) * x[even], path.scale)
+    x[~even] = rounded_shift(quantize(SCALE[1], path.scale) * x[~even], path.scale)
+    return x
+
+
+def decompose(plane, x0, y0, levels, one_dimension):
+    """Levels of one tile-component as hd_tb_recon97.reconstruct lays them
+    out: bands by (level, orientation), LL as (0, 0)."""
+    import hd_tb_recon97 as recon
+    bands = {}
+    current = plane.copy()
+    u0, v0, u1, v1 = x0, y0, x0 + current.shape[1], y0 + current.shape[0]
+    layout = []
+    for level in range(1, levels + 1):
+        if u1 <= u0 or v1 <= v0:
+            break
+        for col in range(current.shape[1]):
+            current[:, col] = one_dimension(current[:, col], v0)
+        for row in range(current.shape[0]):
+            current[row, :] = one_dimension(current[row, :], u0)
+        rows_low = np.mod(np.arange(v0, v1), 2) == 0
+        cols_low = np.mod(np.arange(u0, u1), 2) == 0
+        picks = ((rows_low, ~cols_low), (~rows_low, cols_low), (~rows_low, ~cols_low))
+        for orientation, (rows, cols) in enumerate(picks, 1):
+            bands[(level, orientation)] = current[np.ix_(rows, cols)]
+        layout.append((u0, v0, u1, v1, current.shape))
+        current = current[np.ix_(rows_low, cols_low)].copy()
+        u0, v0 = recon.ceil_div(u0, 1), recon.ceil_div(v0, 1)
+        u1, v1 = recon.ceil_div(u1, 1), recon.ceil_div(v1, 1)
+    bands[(0, 0)] = current
+    return bands, layout
+
+
+def compose(bands, layout):
+    """Double-precision synthesis of band values laid out by decompose."""
+    import hd_tb_recon97 as recon
+    current = bands[(0, 0)]
+    for level in range(len(layout), 0, -1):
+        u0, v0, u1, v1, shape = layout[level - 1]
+        whole = np.zeros(shape)
+        rows_low = np.mod(np.arange(v0, v1), 2) == 0
+        cols_low = np.mod(np.arange(u0, u1), 2) == 0
+        picks = ((rows_low, ~cols_low), (~rows_low, cols_low), (~rows_low, ~cols_low))
+        for orientation, (rows, cols) in enumerate(picks, 1):
+            whole[np.ix_(rows, cols)] = bands[(level, orientation)]
+        whole[np.ix_(rows_low, cols_low)] = current
+        for row in range(whole.shape[0]):
+            whole[row, :] = recon.inverse_1d(whole[row, :], u0)
+        for col in range(whole.shape[1]):
+            whole[:, col] = recon.inverse_1d(whole[:, col], v0)
+        current = whole
+    return current
+
+
+def band_step(tcomp, key):
+    import hd_tb_recon97 as recon
+    level, orientation = key
+    if level == 0:
+        return tcomp.steps[0]
+    return tcomp.steps[recon.band_index(tcomp.levels, level, orientation)]
+
+
+def case_run(base, path, check=False):
+    """Indices of the fixed-point path on a recorded case and the PSNR
+    differences of the double reconstruction from them against the double
+    model. Returns per component: difference in dB, indices that differ,
+    and the mean square of the error field, the fixed-point coefficients'
+    error (with the reciprocal's) brought back by the double inverse."""
+    import hd_tb_recon97 as recon
+    image, comps, tiles = recon.read_params(base + ".params")
+    source = np.fromfile(base + ".source", dtype="<i4").reshape(
+        image["ncomp"], image["height"], image["width"])
+    out = []
+    for tile in tiles:
+        rows = slice(tile.y0 - image["y0"], tile.y1 - image["y0"])
+        cols = slice(tile.x0 - image["x0"], tile.x1 - image["x0"])
+        ints = []
+        for c, comp in enumerate(comps):
+            plane = source[c, rows, cols].astype(object)
+            ints.append(plane if comp.is_signed else plane - (1 << (comp.precision - 1)))
+        ict = tile.mct and len(comps) >= 3 and tile.comps[0].irreversible
+        words = [p * (1 << path.word) for p in ints]
+        doubles = [np.array(p, dtype=float) for p in ints]
+        if ict:
+            table = [[quantize(v, path.ict) for v in row] for row in ICT]
+            for c in range(3):
+                acc = sum(int(v) * p for v, p in zip(table[c], ints[:3]))
+                words[c] = rounded_shift(acc, path.ict - path.ict_out) << (path.word - path.ict_out)
+            doubles[:3] = list(np.tensordot(ICT, np.stack(doubles[:3]), axes=1))
+        fixed_planes, double_planes, fields, differ = [], [], [], []
+        for c, comp in enumerate(comps):
+            tcomp = tile.comps[c]
+            if not tcomp.irreversible:
+                continue
+            bands_d, layout = decompose(doubles[c].copy(), tile.x0, tile.y0, tcomp.levels,
+                                        recon.forward_1d)
+            bands_f, _ = decompose(words[c].copy(), tile.x0, tile.y0, tcomp.levels,
+                                   lambda x, start: lift_fixed_1d(x, start, path))
+            index_f, index_d, values_f, values_d, error = {}, {}, {}, {}, {}
+            count = 0
+            for key in bands_d:
+                exponent, mantissa = band_step(tcomp, key)
+                delta = recon.step_size(comp.precision, (exponent, mantissa))
+                reciprocal = (1 << path.recip) // (2048 + mantissa)
+                shift = path.recip - 11 + path.word + comp.precision - exponent
+                product = np.abs(bands_f[key]) * reciprocal
+                magnitude = product // (1 << shift) if shift >= 0 else product * (1 << -shift)
+                sign = np.sign(bands_f[key].astype(float))
+                index_f[key] = sign * magnitude.astype(float)
+                index_d[key] = recon.quantize(bands_d[key], delta)
+                values_f[key] = recon.dequantize(index_f[key], delta)
+                values_d[key] = recon.dequantize(index_d[key], delta)
+                seen = sign * np.array(product, dtype=float) / 2.0 ** shift * delta
+                error[key] = seen - bands_d[key]
+                count += int(np.sum(index_f[key] != index_d[key]))
+                if check:
+                    res = 0 if key[0] == 0 else tcomp.levels - key[0] + 1
+                    recorded = recon.band_indices(tile.blocks, c, res, key[1])
+                    if recorded is None:
+                        recorded = np.zeros(index_f[key].shape)
+                    if not np.array_equal(recorded, index_f[key]):
+                        raise SystemExit("%s: component %d band %s differs from the recorded "
+                                         "indices" % (base, c, key))
+            fixed_planes.append(compose(values_f, layout))
+            double_planes.append(compose(values_d, layout))
+            fields.append(compose(error, layout))
+            differ.append(count)
+        if ict:
+            for planes in (fixed_planes, double_planes, fields):
+                planes[:3] = list(np.tensordot(recon.ICT_INVERSE, np.stack(planes[:3]), axes=1))
+        for c, comp in enumerate(comps):
+            reference = source[c, rows, cols].astype(float)
+            low, high = ((-(1 << (comp.precision - 1)), (1 << (comp.precision - 1)) - 1)
+                         if comp.is_signed else (0, (1 << comp.precision) - 1))
+            offset = 0.0 if comp.is_signed else 2.0 ** (comp.precision - 1)
+            db = []
+            for planes in (fixed_planes, double_planes):
+                value = np.clip(np.floor(planes[c] + offset + 0.5), low, high)
+                db.append(recon.psnr(recon.mse(reference, value), comp.precision))
+            out.append((abs(recon.difference_db(db[0], db[1])), differ[c],
+                        float(np.mean(fields[c] ** 2))))
+    return out
+
+
+def case_paths():
+    rows = [("specified", Path(**SPECIFIED)), ("every term wide", Path(**WIDE))]
+    terms = (("word", "word %d fraction bits" % WORD_FRACTION),
+             ("lift", "lifting and scaling constants Q%d" % LIFT_CHOSEN),
+             ("ict", "ICT constants Q%d" % ICT_CHOSEN),
+             ("recip", "reciprocal floor(2^32 / d)"))
+    for key, label in terms:
+        widths = dict(WIDE)
+        widths[key] = SPECIFIED[key]
+        rows.append((label + " alone", Path(**widths)))
+    rows.append(("scaling constants Q%d alone" % LIFT_CHOSEN,
+                 Path(**dict(WIDE, scale=LIFT_CHOSEN))))
+    rows.append(("ICT output %d fraction bits alone" % WORD_FRACTION,
+                 Path(**dict(WIDE, ict_out=WORD_FRACTION))))
+    for word in range(8, 17, 2 if WORD_FRACTION % 2 else 1):
+        if word != WORD_FRACTION and word <= 16:
+            rows.append(("specified, word %d fraction bits" % word,
+                         Path(**dict(SPECIFIED, word=word))))
+    return rows
+
+
+def set_word(word):
+    global WORD_FRACTION
+    WORD_FRACTION = word
+    SPECIFIED["word"] = word
+
+
+def cases(bases, check=True):
+    print("Recorded cases: worst |PSNR difference| (dB), indices that differ from the "
+          "double quantizer, mean square error field (square LSB)")
+    if check:
+        for base in bases:
+            case_run(base, Path(**SPECIFIED), check=True)
+        print("  specified path reproduces the recorded indices of %d case(s)" % len(bases))
+    for name, path in case_paths():
+        cells = []
+        for base in bases:
+            found = case_run(base, path)
+            cells.append("%s %.3f %4d %.1e" % (pathlib.Path(base).name, max(f[0] for f in found),
+                                               sum(f[1] for f in found),
+                                               max(f[2] for f in found)))
+        print("  %-40s %s" % (name, "  ".join(cells)), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lift", type=int, nargs="*", default=list(range(14, 29)))
@@ -300,12 +583,28 @@ def main():
     parser.add_argument("--chosen", type=int, nargs=2, default=[LIFT_CHOSEN, ICT_CHOSEN])
     parser.add_argument("--steps", type=int, nargs="*", default=[-8, -4, -3, -2, -1, 0, 2, 4, 6])
     parser.add_argument("--constants", action="store_true")
+    parser.add_argument("--case", nargs="+", default=[],
+                        help="recorded 9/7 cases (path without .params), measured term by term")
+    parser.add_argument("--word", type=int, default=WORD_FRACTION,
+                        help="fraction bits of the specified word")
+    parser.add_argument("--no-check", action="store_true",
+                        help="do not require the recorded indices (cases recorded at other widths)")
     args = parser.parse_args()
+    set_word(args.word)
 
     lift_chosen, ict_chosen = args.chosen
     if args.constants:
         print_constants(lift_chosen, ict_chosen)
         return
+    if args.case:
+        cases(args.case, not args.no_check)
+        return
+
+    gain, peak = word_bound()
+    print(f"word bound: gain {gain:.3f} over {LEVELS} levels, 16-bit peak {peak:.4g} "
+          f"= 2^{math.log2(peak):.2f} with {WORD_FRACTION} fraction bits")
+    if peak >= 2.0 ** (WORD_BITS - 1):
+        sys.exit(1)
 
     print("  lift    ict     step      added  floor_db  deviation  judged  "
           "unjudged  peak_word")

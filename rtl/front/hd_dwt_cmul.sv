@@ -4,14 +4,13 @@
 // =============================================================================
 
 // The constant is recoded into canonical signed digits, at most one nonzero
-// digit in any two neighbours, so a Q24 constant has at most 13 of them. Each
-// nonzero digit adds the operand or its complement, shifted; the +1 that
-// completes each complement, the addend and the constant term are further
-// rows. A tree of full adders reduces the rows to two without carries, and
-// one carry-propagate adder adds those. The result is exact modulo 2^OUT_W,
-// which is all a lifting step keeps of its product. Each constant has its
-// own module, so synthesis maps each constant once, apart from the lifting
-// pipelines around it.
+// digit in any two neighbours (7 to 11 for the Q24 constants). Each nonzero
+// digit adds the operand or its complement, shifted; the +1s that complete
+// the complements and the addend are two more rows. A tree of full adders
+// reduces the rows to two without carries, and one carry-propagate adder
+// adds those. The result is exact modulo 2^OUT_W, which is all a lifting step
+// keeps of its sum. Each product is its own module instance, so synthesis
+// maps it apart from the lifting pipelines around it.
 
 module hd_dwt_cmul #(
     parameter int unsigned IN_W     = 34,
@@ -152,8 +151,6 @@ module hd_dwt_cmul #(
       end
     end
   end
-
-  // Unused rows of level 0 do not exist: ROWS rows enter the first level.
 
   assign y = rows[LEVELS][0] + rows[LEVELS][1];
 
