@@ -573,9 +573,11 @@ leaves it there, but every path with lifting constants of 28 bits or more
 puts it below, which costs component 1 0.39 to 0.42 dB: the path with every
 term wide misses the rule by 0.19 dB with two indices moved. On 40 random
 tiles of the same kind (48 x 40, three 16-bit components, ICT, four levels,
-random mantissas), the rule held on 10 with the former 8-bit word, 25 with
-12 bits, 35 with 12 bits, 28-bit lifting constants, 24-bit ICT constants
-and a 30-bit reciprocal, and 38 with every term wide.
+random mantissas, ``scripts/dwt_width.py --tiles 40``), the rule held on 10
+with the former 8-bit word, 25 with 12 bits, 35 with 12 bits, 28-bit lifting
+constants, 24-bit ICT constants and a 30-bit reciprocal, and 38 with every
+term wide. The rule on such a tile therefore measures single threshold
+crossings as much as the accuracy of the path.
 
 3.8.2 Constants
 ~~~~~~~~~~~~~~~

@@ -553,6 +553,63 @@ def case_paths():
     return rows
 
 
+# -----------------------------------------------------------------------------
+# Random tiles of the kind of lossy_0
+# -----------------------------------------------------------------------------
+
+def write_tile(base, seed, width=48, height=40, levels=4, precision=16, finer=2, noise=400.0):
+    """A tile like lossy_0: three unsigned components under the ICT, a smooth
+    field with Gaussian noise, steps 2^-finer at the band gain with random
+    mantissas. Written as the testbench writes a 9/7 case, without blocks."""
+    rng = np.random.default_rng(seed)
+    steps = []
+    for b in range(3 * levels + 1):
+        gain = 0 if b == 0 else (2 if b % 3 == 0 else 1)
+        steps.append((precision + gain + finer, int(rng.integers(0, 2048))))
+    span = (1 << precision) - 1
+    y, x = np.mgrid[0:height, 0:width]
+    planes = np.zeros((3, height, width), dtype=np.int32)
+    for c in range(3):
+        fx, fy, phase = rng.uniform(0.05, 0.3), rng.uniform(0.05, 0.3), rng.uniform(0, 6)
+        wave = np.sin(fx * x + phase) * np.cos(fy * y + phase / 2)
+        value = span / 2 + 0.4 * span * wave + noise * rng.normal(size=wave.shape)
+        planes[c] = np.clip(np.rint(value), 0, span)
+    with open(base + ".params", "w") as fh:
+        fh.write("image 1 0 %d %d 3\n" % (width, height))
+        for c in range(3):
+            fh.write("comp %d %d 0\n" % (c, precision))
+        fh.write("tile 1 0 %d %d 1 1\n" % (1 + width, height))
+        for c in range(3):
+            fh.write("tcomp %d 1 %d %s\n" % (c, levels, " ".join("%d %d" % v for v in steps)))
+    planes.astype("<i4").tofile(base + ".source")
+
+
+def random_tiles(count, first_seed):
+    import tempfile
+    paths = [("former specified (8-bit word)", Path(**dict(SPECIFIED, word=8))),
+             ("specified", Path(**SPECIFIED)),
+             ("specified, Q28 lifting, Q24 ICT, 30-bit reciprocal",
+              Path(**dict(SPECIFIED, lift=28, ict=24, recip=40))),
+             ("every term wide", Path(**WIDE))]
+    found = {name: [] for name, _ in paths}
+    with tempfile.TemporaryDirectory() as folder:
+        for seed in range(first_seed, first_seed + count):
+            base = "%s/tile_%d" % (folder, seed)
+            write_tile(base, seed)
+            for name, path in paths:
+                result = case_run(base, path)
+                found[name].append((max(r[0] for r in result), sum(r[1] for r in result)))
+    print("Random tiles like lossy_0 (seeds %d to %d): tiles within %.1f dB, median and "
+          "largest worst difference, mean indices that differ" % (first_seed, first_seed + count - 1,
+                                                                 RULE_DB))
+    for name, _ in paths:
+        worst = np.array([v[0] for v in found[name]])
+        moved = np.array([v[1] for v in found[name]])
+        print("  %-52s %2d of %d  %.3f  %.3f  %.1f" % (name, int(np.sum(worst <= RULE_DB)), count,
+                                                     float(np.median(worst)), float(worst.max()),
+                                                     float(moved.mean())), flush=True)
+
+
 def set_word(word):
     global WORD_FRACTION
     WORD_FRACTION = word
@@ -587,6 +644,9 @@ def main():
                         help="recorded 9/7 cases (path without .params), measured term by term")
     parser.add_argument("--word", type=int, default=WORD_FRACTION,
                         help="fraction bits of the specified word")
+    parser.add_argument("--tiles", type=int, default=0,
+                        help="random tiles like lossy_0, judged against the 0.2 dB rule")
+    parser.add_argument("--seed", type=int, default=100, help="first seed of --tiles")
     parser.add_argument("--no-check", action="store_true",
                         help="do not require the recorded indices (cases recorded at other widths)")
     args = parser.parse_args()
@@ -598,6 +658,9 @@ def main():
         return
     if args.case:
         cases(args.case, not args.no_check)
+        return
+    if args.tiles:
+        random_tiles(args.tiles, args.seed)
         return
 
     gain, peak = word_bound()
