@@ -69,6 +69,8 @@ module hd_rate_walk
   logic                       look_ahead;
   logic                       stage_setup;
   logic                       take_staged;
+  logic                       taken;
+  logic                       move_staged;
   logic                       walk_end;
   logic                       setup_idle;
   logic                       blocks_ending;
@@ -259,7 +261,14 @@ module hd_rate_walk
   assign look_ahead  = !use_iter && !ahead && setup_idle &&
                        (state inside {ST_MARK_WALK, ST_OPEN, ST_OPENED, ST_CODE_WALK});
   assign stage_setup = staging && cn_ready;
-  assign take_staged = ahead && staged && (next_packet || state == ST_PACKET);
+  // The bank is handed over while the packet end waits, once no redo or
+  // trial can follow, so the handover does not wait on the source's ready.
+  assign take_staged = ahead && staged && !taken && precinct_done &&
+                       ((state == ST_CLOSE &&
+                         (run_q == RUN_FULL || (run_q == RUN_SEARCH && !found))) ||
+                        state == ST_PACKET);
+  assign move_staged = (next_packet && ahead && (taken || take_staged)) ||
+                       (state == ST_PACKET && take_staged);
   // the beat taken is the last of the precinct
   assign walk_end    = blocks_ending && inner.valid && inner.ready;
 
@@ -317,6 +326,7 @@ module hd_rate_walk
       ahead      <= 1'b0;
       staging    <= 1'b0;
       staged     <= 1'b0;
+      taken      <= 1'b0;
       staged_bin <= '0;
       hand_bin   <= '0;
     end else begin
@@ -324,22 +334,26 @@ module hd_rate_walk
         ahead   <= 1'b0;
         staging <= 1'b0;
         staged  <= 1'b0;
+        taken   <= 1'b0;
       end else if (look_ahead) begin
         ahead   <= 1'b1;
         staging <= 1'b1;
       end else if (staging && (cn_ready || cn_done)) begin
         staging <= 1'b0;
         staged  <= cn_ready;
-      end else if (take_staged || (ahead && !staging && !staged && state == ST_PACKET)) begin
+      end else if (move_staged || (ahead && !staging && !staged && state == ST_PACKET)) begin
         ahead  <= 1'b0;
         staged <= 1'b0;
+        taken  <= 1'b0;
+      end else if (take_staged) begin
+        taken <= 1'b1;
       end
       if (stage_setup) begin
         staged_bin <= sel_bin;
       end
       if (precinct_start) begin
         hand_bin <= sel_bin;
-      end else if (take_staged) begin
+      end else if (move_staged) begin
         hand_bin <= staged_bin;
       end
     end
@@ -411,9 +425,9 @@ module hd_rate_walk
         // the last packet of the layer.
         ST_PACKET: begin
           if (!use_iter && ahead) begin
-            if (staged) begin
+            if (take_staged) begin
               state <= ST_MARK_WALK;
-            end else if (!staging) begin
+            end else if (!staging && !staged) begin
               state <= ST_IDLE;
             end
           end else if (!use_iter) begin
@@ -467,7 +481,7 @@ module hd_rate_walk
             state  <= ST_IDLE;
           end else if (next_packet) begin
             packet <= packet + 1'b1;
-            state  <= take_staged ? ST_MARK_WALK : ST_PACKET;
+            state  <= move_staged ? ST_MARK_WALK : ST_PACKET;
           end
         end
 
