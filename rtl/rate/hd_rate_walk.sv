@@ -78,6 +78,7 @@ module hd_rate_walk
   logic          [PART_W-1:0] staged_bin;
   logic          [PART_W-1:0] hand_bin;
   logic                       coded;
+  logic          [      15:0] packet_after;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and precinct walk
@@ -363,6 +364,13 @@ module hd_rate_walk
   // Sequencer
   // ---------------------------------------------------------------------------
 
+  // The next packet number is formed a clock ahead, so the packet end's
+  // ready selects it without an increment behind it. Packets are at least
+  // four clocks apart.
+  always_ff @(posedge clk) begin
+    packet_after <= packet + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state        <= ST_IDLE;
@@ -480,7 +488,7 @@ module hd_rate_walk
             parked <= 1'b1;
             state  <= ST_IDLE;
           end else if (next_packet) begin
-            packet <= packet + 1'b1;
+            packet <= packet_after;
             state  <= move_staged ? ST_MARK_WALK : ST_PACKET;
           end
         end
