@@ -473,10 +473,10 @@ The state of the parts of the stage in this build is listed below.
        its first code beat, and a band beat before each band's blocks, so a
        packet is walked twice with its band beats in each walk
    * - Timing at 64 MHz, slow corner
-     - Met before placement with 0.079 ns of setup slack (215,386 cells,
-       34,047 flops, ``make synth U=rate``), on a path from a slot macro
-       through the source's operation handshake into the walker's packet
-       number. Hold slack before placement is -0.713 ns.
+     - Met before placement with 0.529 ns of setup slack (215,504 cells,
+       34,063 flops, ``make synth U=rate``), on a path from a slot macro to
+       the write data of the block records. Hold slack before placement is
+       -0.713 ns.
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
      - Not measured, because ``make perf`` has no such tile yet
 
