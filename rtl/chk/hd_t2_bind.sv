@@ -58,3 +58,27 @@ bind hd_t2_coder hd_t2_coder_chk u_chk (
     .out_count(out.count),
     .idle     (out.idle)
 );
+
+// clocks of the real run by cause, one PERF line a tile
+bind hd_t2_engine hd_t2_perf_chk u_perf_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .start      (start && state == ST_IDLE),
+    .busy       (busy),
+    .packet_done(state == ST_PKT_DONE),
+    .block_step (item_valid && item_ready && !item.band),
+    .coder_op   (contrib.valid && contrib.ready),
+    .body_beat  (body_turn && fetch_valid && out_ready),
+    .header_beat(hdr.valid && hdr.ready),
+    .entry_beat (step_take),
+    .setup      ((state inside {ST_GEOM, ST_LOAD}) ||
+                 (mode == MODE_ZBP && (state inside {ST_PRE_WAIT, ST_WALK_START, ST_WALK}))),
+    .tail       ((state inside {ST_PARTS, ST_CLEAN}) || (state == ST_PKT_WAIT && iter_done)),
+    .out_stall  (out_valid && !out_ready),
+    .coder_wait (state == ST_FLUSH_WAIT || (contrib.valid && !contrib.ready)),
+    .fetch_wait ((item_valid && !u_block.head_emit && !u_block.head_body && !fetch_valid) ||
+                 (body_turn && !fetch_valid)),
+    .iter_wait  (state == ST_PKT_WAIT && !iter_ready && !iter_done),
+    .drain      (state inside {ST_DRAIN, ST_PKT_SETUP, ST_WALK_START})
+);
