@@ -112,7 +112,6 @@ rtl/packet/hd_t2_iter.sv
 rtl/packet/hd_t2_walk.sv
 rtl/packet/hd_t2_fill.sv
 rtl/packet/hd_t2_parts.sv
-rtl/packet/hd_t2_order.sv
 rtl/packet/hd_t2_ahead.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv

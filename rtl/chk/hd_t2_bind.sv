@@ -66,19 +66,17 @@ bind hd_t2_engine hd_t2_perf_chk u_perf_chk (
     .flush      (flush),
     .start      (start && state == ST_IDLE),
     .busy       (busy),
-    .packet_done(state == ST_PKT_DONE),
-    .block_step (item_valid && item_ready && !item.band),
+    .packet_done(hdr.done),
+    .block_step (item_valid && item_ready && item.step.kind == WK_BLOCK),
     .coder_op   (contrib.valid && contrib.ready),
-    .body_beat  (body_turn && fetch_valid && out_ready),
-    .header_beat(hdr.valid && hdr.ready),
-    .entry_beat (step_take),
-    .setup      ((state inside {ST_GEOM, ST_LOAD}) ||
-                 (mode == MODE_ZBP && (state inside {ST_PRE_WAIT, ST_WALK_START, ST_WALK}))),
-    .tail       ((state inside {ST_PARTS, ST_CLEAN}) || (state == ST_PKT_WAIT && iter_done)),
+    .body_beat  (body_turn && out_valid && out_ready),
+    .header_beat(!body_turn && out_valid && out_ready),
+    .entry_beat (step_take && fetch_valid),
+    .setup      (state == ST_SETUP || (state == ST_RUN && pre)),
+    .tail       (state inside {ST_PARTS, ST_CLEAN}),
     .out_stall  (out_valid && !out_ready),
-    .coder_wait (state == ST_FLUSH_WAIT || (contrib.valid && !contrib.ready)),
-    .fetch_wait ((item_valid && !u_block.head_emit && !u_block.head_body && !fetch_valid) ||
-                 (body_turn && !fetch_valid)),
-    .iter_wait  (state == ST_PKT_WAIT && !iter_ready && !iter_done),
-    .drain      (state inside {ST_DRAIN, ST_PKT_SETUP, ST_WALK_START})
+    .coder_wait (contrib.valid && !contrib.ready),
+    .fetch_wait ((item_valid && item.read && !fetch_valid) || (body_turn && !out_valid)),
+    .iter_wait  (!step_valid && !item_valid && !(state == ST_RUN && iter_done)),
+    .drain      (!step_valid && !item_valid)
 );

@@ -40,7 +40,7 @@ module hd_t2_chk
     input logic                               step_turn,
     input logic                               item_valid,
     input logic                               item_ready,
-    input hd_t2_item_t                        item,
+    input hd_t2_entry_t                       item,
     input logic                               load_valid,
     input logic        [    PASS_W-1:0]       load_passes,
     input logic        [          23:0]       table_stride

@@ -33,33 +33,21 @@ module hd_t2_engine
            hd_axi_rd_if.client                             axi
 );
 
-  typedef enum logic [3:0] {
+  // The tile is set up (band table, block summaries, node clear), then the
+  // layout walks and the packets run as one stream of walk steps through
+  // the read-ahead, the block step and the header coder. Nothing waits for
+  // a walk to drain: a step that reads a block waits only for the steps of
+  // the same block before it.
+  typedef enum logic [2:0] {
     ST_IDLE,
-    ST_GEOM,
-    ST_LOAD,
-    ST_PRE_WAIT,
-    ST_PKT_WAIT,
-    ST_PKT_SETUP,
-    ST_OPEN,
-    ST_FLUSH,
-    ST_FLUSH_WAIT,
-    ST_PKT_DONE,
+    ST_SETUP,
+    ST_RUN,
     ST_PARTS,
-    ST_CLEAN,
-    ST_WALK_START,
-    ST_WALK,
-    ST_DRAIN
+    ST_CLEAN
   } state_e;
 
-  typedef enum logic [1:0] {
-    MODE_ZBP,
-    MODE_INCL,
-    MODE_HDR,
-    MODE_BODY
-  } mode_e;
-
   state_e                                      state;
-  mode_e                                       mode;
+  logic                                        loading;
   hd_job_t                                     job_q;
   // the coefficient region of the slot is not read by this stage
   /* verilator lint_off UNUSEDSIGNAL */
@@ -69,56 +57,102 @@ module hd_t2_engine
   logic            [LAYERS_MAX-1:0][SLOPE_W:0] threshold_q;
 
   // ---------------------------------------------------------------------------
-  // Packet order and precinct walk
+  // Geometry, packet order and walk steps
   // ---------------------------------------------------------------------------
 
-  hd_t2_walk_if walk ();
+  logic                       geom_started;
+  logic                       geom_ready;
+  logic                       pre;
+  logic                       iter_start_pre;
+  logic                       iter_start_pkt;
+  logic                       iter_advance;
+  logic                       iter_ready;
+  logic                       iter_done;
+  logic          [COMP_W-1:0] it_comp;
+  logic          [ RES_W-1:0] it_res;
+  logic          [       4:0] it_layer;
+  logic          [GRID_W-1:0] it_px;
+  logic          [GRID_W-1:0] it_py;
+  // the precinct index is kept for packet traces
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [PREC_W-1:0] it_prec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [       1:0] sel_band;
+  hd_band_grid_t              band;
+  hd_res_grid_t               res;
+  logic          [PART_W-1:0] it_bin;
 
-  logic                      geom_ready;
-  logic                      geom_started;
-  logic                      iter_start_pre;
-  logic                      iter_start_pkt;
-  logic                      iter_advance;
-  logic                      iter_ready;
-  logic                      iter_done;
-  logic         [       4:0] it_layer;
-  logic         [PART_W-1:0] bin;
-  logic                      walk_start;
-  logic                      walk_done;
-  hd_coder_op_e              walk_op;
+  hd_t2_geom u_geom (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .start   (state == ST_SETUP && !geom_started),
+      .job     (job_q),
+      .ready   (geom_ready),
+      .sel_comp(it_comp),
+      .sel_res (it_res),
+      .sel_band(sel_band),
+      .band    (band),
+      .res     (res)
+  );
 
-  always_comb begin
-    case (mode)
-      MODE_ZBP:  walk_op = COP_LAYOUT;
-      MODE_INCL: walk_op = COP_MARK;
-      default:   walk_op = COP_CODE;
-    endcase
-  end
-
-  hd_t2_order #(
+  hd_t2_iter #(
       .DRY(1'b0)
-  ) u_order (
+  ) u_iter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .job      (job_q),
+      .res      (res),
+      .start_pre(iter_start_pre),
+      .start_pkt(iter_start_pkt),
+      .advance  (iter_advance),
+      .ready    (iter_ready),
+      .done     (iter_done),
+      .it_comp  (it_comp),
+      .it_res   (it_res),
+      .it_layer (it_layer),
+      .it_px    (it_px),
+      .it_py    (it_py),
+      .it_prec  (it_prec)
+  );
+
+  // tile-parts as the split rule of the job gives
+  assign it_bin = !job_q.tp_split ? '0 :
+                  (job_q.prog == PROG_LRCP) ? PART_W'(it_layer) :
+                  (job_q.prog == PROG_CPRL) ? PART_W'(it_comp) :
+                  (job_q.prog == PROG_PCRL) ? '0 : PART_W'(it_res);
+
+  logic        step_valid;
+  logic        step_ready;
+  hd_t2_step_t step;
+  logic        skip_valid;
+  logic [3:0]  skip_tag;
+  logic        walk_busy;
+
+  hd_t2_walk u_walk (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
       .job       (job_q),
-      .geom_start(state == ST_GEOM && !geom_started),
-      .geom_ready(geom_ready),
-      .start_pre (iter_start_pre),
-      .start_pkt (iter_start_pkt),
-      .advance   (iter_advance),
-      .ready     (iter_ready),
-      .done      (iter_done),
-      .layer     (it_layer),
-      .bin       (bin),
-      .walk_start(walk_start),
-      .with_band (mode != MODE_BODY),
-      .block_op  (walk_op),
-      .walk      (walk),
-      .walk_done (walk_done)
+      .in_valid  (state == ST_RUN && iter_ready),
+      .in_ready  (iter_advance),
+      .in_layout (pre),
+      .in_comp   (it_comp),
+      .in_layer  (it_layer[3:0]),
+      .in_bin    (it_bin),
+      .in_px     (it_px),
+      .in_py     (it_py),
+      .in_single (it_res == '0),
+      .sel_band  (sel_band),
+      .band      (band),
+      .out_valid (step_valid),
+      .out_ready (step_ready),
+      .out       (step),
+      .skip_valid(skip_valid),
+      .skip_tag  (skip_tag),
+      .busy      (walk_busy)
   );
-
-  assign walk_start = state == ST_WALK_START;
 
   // ---------------------------------------------------------------------------
   // Header coder, block state and reader
@@ -127,9 +161,7 @@ module hd_t2_engine
   hd_t2_contrib_if contrib ();
   hd_t2_hdr_if hdr ();
 
-  logic        hdr_idle;
-  logic [31:0] hdr_bytes;
-  logic        hdr_done_seen;
+  logic hdr_idle;
 
   hd_t2_coder #(
       .DRY  (1'b0),
@@ -144,15 +176,15 @@ module hd_t2_engine
 
   assign hdr_idle = hdr.idle;
 
-  logic                        blk_rd_en;
-  logic          [BLOCK_W-1:0] blk_rd_addr;
-  hd_blk_state_t               blk_rd_data;
-  logic                        blk_wr_en;
-  logic          [BLOCK_W-1:0] blk_wr_addr;
-  hd_blk_state_t               blk_wr_data;
+  logic                       blk_rd_en;
+  logic         [BLOCK_W-1:0] blk_rd_addr;
+  hd_t2_state_t               blk_rd_data;
+  logic                       blk_wr_en;
+  logic         [BLOCK_W-1:0] blk_wr_addr;
+  hd_t2_state_t               blk_wr_data;
 
   hd_ram_2p #(
-      .WIDTH($bits(hd_blk_state_t)),
+      .WIDTH($bits(hd_t2_state_t)),
       .DEPTH(BLOCKS_MAX)
   ) u_blocks (
       .clk    (clk),
@@ -193,8 +225,49 @@ module hd_t2_engine
       .axi      (axi)
   );
 
+  // The reads of the run in request order, with the end of each body among
+  // them. The head tells the block step's pass entries from body beats, and
+  // a body's end from both.
+  localparam int unsigned READS = 16;
+
+  logic                  ahead_req_valid;
+  logic                  ahead_req_ready;
+  logic [    ADDR_W-1:0] ahead_req_addr;
+  logic [     LEN_W-1:0] ahead_req_bytes;
+  logic                  ahead_req_body;
+  logic                  ahead_req_end;
+  logic                  rq_in_ready;
+  logic                  rq_valid;
+  logic                  rq_ready;
+  logic [1:0]            rq_head;
+  logic                  fetch_body;
+  logic                  fetch_mark;
+
+  assign ahead_req_ready = rq_in_ready && !loading && (ahead_req_end || fetch_req_ready);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hd_fifo #(
+      .WIDTH(2),
+      .DEPTH(READS)
+  ) u_reads (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (ahead_req_valid && ahead_req_ready),
+      .in_ready (rq_in_ready),
+      .in_data  ({ahead_req_end, ahead_req_body}),
+      .out_valid(rq_valid),
+      .out_ready(rq_ready),
+      .out_data (rq_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign fetch_mark = rq_valid && rq_head[1];
+  assign fetch_body = rq_valid && rq_head[0] && !rq_head[1];
+
   // ---------------------------------------------------------------------------
-  // Tile state
+  // Tile set-up
   // ---------------------------------------------------------------------------
 
   logic            [ BLOCK_W:0] load_issued;
@@ -202,44 +275,177 @@ module hd_t2_engine
   logic            [ADDR_W-1:0] load_addr;
   logic                         clear_sent;
   logic                         nodes_clean;
-  // only the pass count and zero bit-planes of a summary are needed here
+  // only the pass count, zero bit-planes and length of a summary are needed
   /* verilator lint_off UNUSEDSIGNAL */
   hd_blk_summary_t              summary;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         any_new;
-  logic            [      31:0] body_bytes;
-  logic            [      15:0] packet_index;
-  logic                         part_pending;
-  logic            [      31:0] packet_bytes;
 
   assign summary = hd_blk_summary_t'(fetch_data);
+  assign loading = state == ST_SETUP;
 
   // checked against the pass-table size by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic summary_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign summary_valid = (state == ST_LOAD) && fetch_valid;
-  assign fill_layer = it_layer[3:0];
-  assign packet_bytes = hdr_bytes + body_bytes + (job_q.sop ? 32'd6 : 32'd0) +
-                        (job_q.eph ? 32'd2 : 32'd0);
+  assign summary_valid = loading && fetch_valid;
 
   // ---------------------------------------------------------------------------
-  // Tile-parts
+  // Read-ahead and block steps
   // ---------------------------------------------------------------------------
 
-  logic new_part;
-  logic parts_collected;
+  logic                        ahead_busy;
+  logic                        item_valid;
+  logic                        item_ready;
+  hd_t2_entry_t                item;
+  logic                        step_contrib_valid;
+  hd_contrib_t                 step_contrib;
+  logic                        step_nonempty;
+  logic          [       15:0] step_packet;
+  logic                        step_wr_en;
+  logic          [BLOCK_W-1:0] step_wr_addr;
+  hd_t2_state_t                step_wr_data;
+  logic                        step_take;
+  logic                        step_busy;
+  logic                        step_turn;
+  logic                        open_valid;
+  logic                        open_ready;
+  logic                        close_valid;
+  logic                        close_ready;
+  logic          [       31:0] close_body;
+
+  hd_t2_ahead u_ahead (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .every       (every_q),
+      .table_base  (layout_q.table_base),
+      .table_stride(layout_q.table_stride),
+      .code_base   (layout_q.code_base),
+      .code_stride (layout_q.code_stride),
+      .step_valid  (step_valid),
+      .step_ready  (step_ready),
+      .step        (step),
+      .blk_rd_en   (blk_rd_en),
+      .blk_rd_addr (blk_rd_addr),
+      .blk_rd_data (blk_rd_data),
+      .fill_layer  (fill_layer),
+      .fill_block  (fill_block),
+      .fill_take   (fill_take),
+      .fill_hit    (fill_hit),
+      .fill_passes (fill_passes),
+      .fill_bytes  (fill_bytes),
+      .req_valid   (ahead_req_valid),
+      .req_ready   (ahead_req_ready),
+      .req_addr    (ahead_req_addr),
+      .req_bytes   (ahead_req_bytes),
+      .req_body    (ahead_req_body),
+      .req_end     (ahead_req_end),
+      .item_valid  (item_valid),
+      .item_ready  (item_ready),
+      .item        (item),
+      .busy        (ahead_busy)
+  );
+
+  hd_t2_block u_block (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .start           (state == ST_IDLE && start),
+      .every           (every_q),
+      .threshold       (threshold_q),
+      .item_valid      (item_valid),
+      .item_ready      (item_ready),
+      .item            (item),
+      .contrib_valid   (step_contrib_valid),
+      .contrib_ready   (contrib.ready && step_turn),
+      .contrib         (step_contrib),
+      .contrib_nonempty(step_nonempty),
+      .contrib_packet  (step_packet),
+      .blk_wr_en       (step_wr_en),
+      .blk_wr_addr     (step_wr_addr),
+      .blk_wr_data     (step_wr_data),
+      .skip_valid      (skip_valid),
+      .skip_tag        (skip_tag),
+      .open_valid      (open_valid),
+      .open_ready      (open_ready),
+      .close_valid     (close_valid),
+      .close_ready     (close_ready),
+      .close_body      (close_body),
+      .beat_valid      (fetch_valid && rq_valid && !fetch_mark && !fetch_body && !loading),
+      .beat_take       (step_take),
+      .beat_data       (fetch_data),
+      .beat_lo         (fetch_lo),
+      .beat_count      (fetch_count),
+      .busy            (step_busy)
+  );
+
+  assign step_turn = state == ST_RUN;
+
+  // ---------------------------------------------------------------------------
+  // Packet sizes and tile-parts
+  // ---------------------------------------------------------------------------
+
+  // Each packet's bin and layer are queued at its open and its body bytes at
+  // its close. Both leave when the coder reports the packet's header size.
+  localparam int unsigned PACKETS = 8;
+
+  logic                     info_valid;
+  logic [PART_W+4-1:0]      info;
+  logic                     sizes_valid;
+  logic [31:0]              sizes_body;
+  logic [PART_W-1:0]        head_bin;
+  logic [3:0]               head_layer;
+  logic                     new_part;
+  logic                     parts_collected;
+
+  hd_fifo #(
+      .WIDTH(PART_W + 4),
+      .DEPTH(PACKETS)
+  ) u_info (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (open_valid),
+      .in_ready (open_ready),
+      .in_data  ({item.step.bin, item.step.layer}),
+      .out_valid(info_valid),
+      .out_ready(hdr.done),
+      .out_data (info),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  hd_fifo #(
+      .WIDTH(32),
+      .DEPTH(PACKETS)
+  ) u_sizes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (close_valid),
+      .in_ready (close_ready),
+      .in_data  (close_body),
+      .out_valid(sizes_valid),
+      .out_ready(hdr.done),
+      .out_data (sizes_body),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign {head_bin, head_layer} = info;
 
   hd_t2_parts u_parts (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
       .start      (state == ST_IDLE && start),
-      .add        (state == ST_PKT_DONE),
-      .bin        (bin),
-      .layer      (it_layer[3:0]),
-      .bytes      (packet_bytes),
+      .add        (hdr.done),
+      .bin        (head_bin),
+      .layer      (head_layer),
+      .bytes      (hdr.bytes + sizes_body),
       .collect    (state == ST_PARTS),
       .new_part   (new_part),
       .collected  (parts_collected),
@@ -249,163 +455,173 @@ module hd_t2_engine
   );
 
   // ---------------------------------------------------------------------------
-  // Read-ahead and block steps
-  // ---------------------------------------------------------------------------
-
-  logic                        ahead_req_valid;
-  logic          [ ADDR_W-1:0] ahead_req_addr;
-  logic          [  LEN_W-1:0] ahead_req_bytes;
-  logic                        ahead_busy;
-  logic                        item_valid;
-  logic                        item_ready;
-  hd_t2_item_t                 item;
-  logic                        step_valid;
-  hd_contrib_t                 step;
-  logic                        step_wr_en;
-  logic          [BLOCK_W-1:0] step_wr_addr;
-  hd_blk_state_t               step_wr_data;
-  logic                        step_new;
-  logic                        step_body_valid;
-  logic          [  LEN_W-1:0] step_body;
-  logic                        step_take;
-  logic                        step_busy;
-  logic                        pipe_idle;
-  logic                        step_turn;
-  logic                        body_turn;
-  logic                        out_fire;
-  logic          [        3:0] body_pending;
-
-  hd_t2_ahead u_ahead (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .mode        (2'(mode)),
-      .every       (every_q[it_layer[3:0]]),
-      .table_base  (layout_q.table_base),
-      .table_stride(layout_q.table_stride),
-      .code_base   (layout_q.code_base),
-      .code_stride (layout_q.code_stride),
-      .walk        (walk),
-      .blk_rd_en   (blk_rd_en),
-      .blk_rd_addr (blk_rd_addr),
-      .blk_rd_data (blk_rd_data),
-      .fill_block  (fill_block),
-      .fill_take   (fill_take),
-      .fill_hit    (fill_hit),
-      .fill_passes (fill_passes),
-      .fill_bytes  (fill_bytes),
-      .req_valid   (ahead_req_valid),
-      .req_ready   (fetch_req_ready && state != ST_LOAD),
-      .req_addr    (ahead_req_addr),
-      .req_bytes   (ahead_req_bytes),
-      .item_valid  (item_valid),
-      .item_ready  (item_ready),
-      .item        (item),
-      .busy        (ahead_busy)
-  );
-
-  hd_t2_block u_block (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .mode         (2'(mode)),
-      .every        (every_q[it_layer[3:0]]),
-      .threshold    (threshold_q[it_layer[3:0]]),
-      .item_valid   (item_valid),
-      .item_ready   (item_ready),
-      .item         (item),
-      .contrib_valid(step_valid),
-      .contrib_ready(contrib.ready && step_turn),
-      .contrib      (step),
-      .blk_wr_en    (step_wr_en),
-      .blk_wr_addr  (step_wr_addr),
-      .blk_wr_data  (step_wr_data),
-      .mark_new     (step_new),
-      .body_valid   (step_body_valid),
-      .body_add     (step_body),
-      .beat_valid   (fetch_valid && !body_turn && state != ST_LOAD),
-      .beat_take    (step_take),
-      .beat_data    (fetch_data),
-      .beat_lo      (fetch_lo),
-      .beat_count   (fetch_count),
-      .busy         (step_busy)
-  );
-
-  assign pipe_idle = !ahead_busy && !step_busy;
-  assign step_turn = !(state inside {ST_LOAD, ST_OPEN, ST_FLUSH, ST_CLEAN});
-
-  // ---------------------------------------------------------------------------
   // Output
   // ---------------------------------------------------------------------------
 
-  // SOP, header and EPH come from the coder, the body from the reader. A
-  // body leaves while the next packet is marked, so the reader's beats
-  // belong to the output for as long as body reads are pending.
-  assign hdr.ready = out_ready && !body_turn;
-  assign body_turn = body_pending != '0;
-  assign out_fire  = out_valid && out_ready;
+  // Header bytes wait in a queue, so the coder goes on with the next
+  // packets while a body leaves. The queue marks each packet's last header
+  // beat, with an empty entry where that beat has already been queued.
+  // Each packet's header leaves first, then its body from the reader up to
+  // the empty read at its end.
+  localparam int unsigned HEADER_BEATS = 16;
+
+  typedef struct packed {
+    logic        start;
+    logic        last;
+    logic [3:0]  count;
+    logic [63:0] data;
+  } hbeat_t;
+
+  logic                                 hq_in_valid;
+  logic                                 hq_in_ready;
+  hbeat_t                               hq_in;
+  logic                                 hq_valid;
+  logic                                 hq_ready;
+  hbeat_t                               hq;
+  logic                                 last_pending;
+  logic                                 mark_pending;
+  logic                                 body_turn;
+  logic                                 packet_first;
+  logic                                 hdr_mark;
+
+  // header beats are at most eight bytes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXI_DATA_W-1:0] hdr_data;
+  logic [           4:0] hdr_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign hdr_data = hdr.data;
+  assign hdr_count = hdr.count;
+
+  // a close that adds no byte leaves an empty entry
+  assign hdr_mark = mark_pending || (hdr.done && !hdr.valid);
 
   always_comb begin
-    if (body_turn) begin
-      out_valid = fetch_valid;
-      out_data  = fetch_data >> (8 * fetch_lo);
-      out_count = fetch_count;
+    hq_in       = '0;
+    hq_in_valid = 1'b0;
+    hdr.ready   = 1'b0;
+    if (hdr_mark) begin
+      hq_in.last  = 1'b1;
+      hq_in_valid = 1'b1;
     end else begin
-      out_valid = hdr.valid;
-      out_data  = hdr.data;
-      out_count = hdr.count;
+      hq_in.start = packet_first && new_part;
+      hq_in.last  = last_pending || hdr.done;
+      hq_in.count = hdr_count[3:0];
+      hq_in.data  = hdr_data[63:0];
+      hq_in_valid = hdr.valid;
+      hdr.ready   = hq_in_ready;
     end
   end
 
-  assign out_part_start = part_pending && !body_turn;
+  hd_fifo #(
+      .WIDTH($bits(hbeat_t)),
+      .DEPTH(HEADER_BEATS)
+  ) u_header (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (hq_in_valid),
+      .in_ready (hq_in_ready),
+      .in_data  (hq_in),
+      .out_valid(hq_valid),
+      .out_ready(hq_ready),
+      .out_data (hq),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    out_valid      = 1'b0;
+    out_data       = '0;
+    out_count      = '0;
+    hq_ready       = 1'b0;
+    fetch_ready    = loading || (rq_valid && !fetch_mark && !fetch_body && step_take);
+    rq_ready       = fetch_valid && fetch_ready && fetch_last && !loading;
+    if (!body_turn) begin
+      out_valid = hq_valid && (hq.count != '0);
+      out_data  = AXI_DATA_W'(hq.data);
+      out_count = 5'(hq.count);
+      hq_ready  = hq_valid && ((hq.count == '0) || out_ready);
+    end else begin
+      out_valid = fetch_valid && fetch_body;
+      out_data  = fetch_data >> (8 * fetch_lo);
+      out_count = fetch_count;
+      if (fetch_body) begin
+        fetch_ready = out_ready;
+        rq_ready    = fetch_valid && out_ready && fetch_last;
+      end
+      if (fetch_mark) begin
+        rq_ready = 1'b1;
+      end
+    end
+  end
+
+  // A packet's first header beat starts a tile-part where its bin differs
+  // from the packet before, which the coder has completed by then.
+  assign out_part_start = !body_turn && hq.start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      last_pending <= 1'b0;
+      mark_pending <= 1'b0;
+      body_turn    <= 1'b0;
+      packet_first <= 1'b1;
+    end else begin
+      if (hdr_mark) begin
+        mark_pending <= !hq_in_ready;
+      end else if (hdr.valid && hq_in_ready) begin
+        last_pending <= 1'b0;
+      end else if (hdr.done) begin
+        last_pending <= 1'b1;
+      end
+      if (hq_in_valid && hq_in_ready) begin
+        packet_first <= hq_in.last;
+      end
+      if (!body_turn && hq_valid && hq_ready && hq.last) begin
+        body_turn <= 1'b1;
+      end
+      if (body_turn && fetch_mark) begin
+        // the body's end has left
+        body_turn <= 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Coder operations
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    contrib.valid       = 1'b0;
-    contrib.op          = step.op;
+    contrib.valid       = step_contrib_valid && step_turn;
+    contrib.op          = step_contrib.op;
     contrib.trial       = 1'b0;
     contrib.sop         = job_q.sop;
     contrib.eph         = job_q.eph;
-    contrib.nonempty    = any_new;
-    contrib.packet      = packet_index;
-    contrib.layer       = it_layer;
-    contrib.width       = item.x;
-    contrib.height      = item.y;
-    contrib.base        = item.block;
-    contrib.x           = item.x;
-    contrib.y           = item.y;
-    contrib.first       = step.first;
-    contrib.last        = step.last;
-    contrib.included    = step.included;
-    contrib.new_passes  = step.new_passes;
-    contrib.zero_planes = step.zero_planes;
-    contrib.lblock      = step.lblock;
-    contrib.lblock_need = step.lblock_need;
-    contrib.seg_count   = step.seg_count;
-    contrib.seg_length  = step.seg_length;
-    contrib.seg_log2    = step.seg_log2;
-    case (state)
-      ST_LOAD: begin
-        contrib.op    = COP_CLEAR;
-        contrib.valid = !clear_sent;
-      end
-      ST_CLEAN: begin
-        contrib.op    = COP_CLEAR;
-        contrib.valid = 1'b1;
-      end
-      ST_OPEN: begin
-        contrib.op    = COP_OPEN;
-        contrib.valid = 1'b1;
-      end
-      ST_FLUSH: begin
-        contrib.op    = COP_CLOSE;
-        contrib.valid = 1'b1;
-      end
-      default: contrib.valid = step_valid;
-    endcase
+    contrib.nonempty    = step_nonempty;
+    contrib.packet      = step_packet;
+    contrib.layer       = 5'(item.step.layer);
+    contrib.width       = item.step.x;
+    contrib.height      = item.step.y;
+    contrib.base        = item.step.block;
+    contrib.x           = item.step.x;
+    contrib.y           = item.step.y;
+    contrib.first       = step_contrib.first;
+    contrib.last        = step_contrib.last;
+    contrib.included    = step_contrib.included;
+    contrib.new_passes  = step_contrib.new_passes;
+    contrib.zero_planes = step_contrib.zero_planes;
+    contrib.lblock      = step_contrib.lblock;
+    contrib.lblock_need = step_contrib.lblock_need;
+    contrib.seg_count   = step_contrib.seg_count;
+    contrib.seg_length  = step_contrib.seg_length;
+    contrib.seg_log2    = step_contrib.seg_log2;
+    if (state == ST_SETUP) begin
+      contrib.op    = COP_CLEAR;
+      contrib.valid = !clear_sent;
+    end else if (state == ST_CLEAN) begin
+      contrib.op    = COP_CLEAR;
+      contrib.valid = 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -413,39 +629,30 @@ module hd_t2_engine
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    fetch_req_valid = ahead_req_valid;
+    fetch_req_valid = ahead_req_valid && !ahead_req_end && rq_in_ready;
     fetch_req_addr  = ahead_req_addr;
     fetch_req_bytes = ahead_req_bytes;
-    if (state == ST_LOAD) begin
+    if (loading) begin
       fetch_req_valid = load_issued != (BLOCK_W + 1)'(layout_q.blocks);
       fetch_req_addr  = load_addr;
       fetch_req_bytes = LEN_W'(16);
     end
   end
 
-  assign fetch_ready = (state == ST_LOAD) || (!body_turn && step_take) || (body_turn && out_ready);
-
   always_comb begin
     blk_wr_en   = step_wr_en;
     blk_wr_addr = step_wr_addr;
     blk_wr_data = step_wr_data;
-    if (state == ST_LOAD) begin
-      blk_wr_en = fetch_valid;
-      blk_wr_addr = BLOCK_W'(load_done);
-      blk_wr_data = '0;
-      blk_wr_data.passes = summary.passes;
-      blk_wr_data.zero_planes = PLANE_W'(summary.zero_planes);
-      blk_wr_data.lblock = 5'd3;
+    if (loading) begin
+      blk_wr_en                 = fetch_valid;
+      blk_wr_addr               = BLOCK_W'(load_done);
+      blk_wr_data               = '0;
+      blk_wr_data.final_length  = LEN_W'(summary.length);
+      blk_wr_data.s.passes      = summary.passes;
+      blk_wr_data.s.zero_planes = PLANE_W'(summary.zero_planes);
+      blk_wr_data.s.lblock      = 5'd3;
     end
   end
-
-  assign iter_start_pre = (state == ST_LOAD) && clear_sent && hdr_idle &&
-                          (load_done == (BLOCK_W + 1)'(layout_q.blocks));
-  assign iter_start_pkt = (state == ST_PRE_WAIT) && iter_done;
-  assign iter_advance   = (state == ST_PKT_DONE) ||
-                          ((state == ST_WALK) && walk_done && (mode == MODE_ZBP));
-
-  assign busy = state != ST_IDLE;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -453,40 +660,34 @@ module hd_t2_engine
 
   logic hdr_fire;
   logic fetch_fire;
+  logic set_up;
+  logic drained;
 
   assign hdr_fire   = contrib.valid && contrib.ready;
   assign fetch_fire = fetch_req_valid && fetch_req_ready;
+  assign set_up     = geom_started && geom_ready && clear_sent && hdr_idle &&
+                      (load_done == (BLOCK_W + 1)'(layout_q.blocks));
+
+  // every step has left and every byte is out
+  assign drained = !pre && iter_done && !walk_busy && !ahead_busy && !step_busy && hdr_idle &&
+                   !hq_valid && !body_turn && !mark_pending && !info_valid && !sizes_valid &&
+                   !rq_valid;
+
+  assign iter_start_pre = state == ST_SETUP && set_up;
+  assign iter_start_pkt = state == ST_RUN && pre && iter_done;
+  assign busy           = state != ST_IDLE;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      state         <= ST_IDLE;
-      mode          <= MODE_ZBP;
-      load_issued   <= '0;
-      load_done     <= '0;
-      load_addr     <= '0;
-      clear_sent    <= 1'b0;
-      nodes_clean   <= 1'b0;
-      geom_started  <= 1'b0;
-      any_new       <= 1'b0;
-      body_bytes    <= '0;
-      packet_index  <= '0;
-      part_pending  <= 1'b0;
-      hdr_bytes     <= '0;
-      hdr_done_seen <= 1'b0;
-      body_pending  <= '0;
+      state        <= ST_IDLE;
+      load_issued  <= '0;
+      load_done    <= '0;
+      load_addr    <= '0;
+      clear_sent   <= 1'b0;
+      nodes_clean  <= 1'b0;
+      geom_started <= 1'b0;
+      pre          <= 1'b0;
     end else begin
-      if (out_fire && !body_turn) begin
-        part_pending <= 1'b0;
-      end
-      body_pending <= body_pending + 4'(fetch_fire && mode == MODE_BODY) -
-                      4'(body_turn && fetch_valid && out_ready && fetch_last);
-      if (step_new) begin
-        any_new <= 1'b1;
-      end
-      if (step_body_valid) begin
-        body_bytes <= body_bytes + 32'(step_body);
-      end
-
       case (state)
         ST_IDLE: begin
           if (start) begin
@@ -494,27 +695,19 @@ module hd_t2_engine
             layout_q     <= layout;
             every_q      <= every_pass;
             threshold_q  <= threshold;
-            state        <= ST_GEOM;
-            mode         <= MODE_ZBP;
+            state        <= ST_SETUP;
             geom_started <= 1'b0;
             load_issued  <= '0;
             load_done    <= '0;
             load_addr    <= layout.table_base;
             clear_sent   <= nodes_clean;
             nodes_clean  <= 1'b0;
-            packet_index <= '0;
           end
         end
 
-        ST_GEOM: begin
+        // band table, summaries into block state and node clear at once
+        ST_SETUP: begin
           geom_started <= 1'b1;
-          if (geom_started && geom_ready) begin
-            state <= ST_LOAD;
-          end
-        end
-
-        // summaries into block state while the node memory clears
-        ST_LOAD: begin
           if (hdr_fire) begin
             clear_sent <= 1'b1;
           end
@@ -525,82 +718,20 @@ module hd_t2_engine
           if (fetch_valid) begin
             load_done <= load_done + 1'b1;
           end
-          if (clear_sent && hdr_idle && (load_done == (BLOCK_W + 1)'(layout_q.blocks))) begin
-            state <= ST_PRE_WAIT;
-            mode  <= MODE_ZBP;
+          if (set_up) begin
+            state <= ST_RUN;
+            pre   <= 1'b1;
           end
         end
 
-        // ---------------------------------------------------------------------
-        // Node layout and zero bit-plane trees
-        // ---------------------------------------------------------------------
-
-        ST_PRE_WAIT: begin
-          if (iter_done) begin
-            state <= ST_PKT_WAIT;
-          end else if (iter_ready) begin
-            state <= ST_WALK_START;
+        // layout walks, then the packets
+        ST_RUN: begin
+          if (iter_start_pkt) begin
+            pre <= 1'b0;
           end
-        end
-
-        // ---------------------------------------------------------------------
-        // Packets
-        // ---------------------------------------------------------------------
-
-        ST_PKT_WAIT: begin
-          if (iter_done) begin
-            if (!body_turn) begin
-              state <= ST_PARTS;
-            end
-          end else if (iter_ready) begin
-            state <= ST_PKT_SETUP;
+          if (drained) begin
+            state <= ST_PARTS;
           end
-        end
-
-        ST_PKT_SETUP: begin
-          if (pipe_idle) begin
-            any_new       <= 1'b0;
-            body_bytes    <= '0;
-            hdr_done_seen <= 1'b0;
-            mode          <= MODE_INCL;
-            part_pending  <= new_part;
-            state         <= ST_WALK_START;
-          end
-        end
-
-        ST_OPEN: begin
-          if (hdr_fire) begin
-            mode  <= MODE_HDR;
-            state <= any_new ? ST_WALK_START : ST_FLUSH;
-          end
-        end
-
-        ST_FLUSH: begin
-          if (hdr_fire) begin
-            state <= ST_FLUSH_WAIT;
-          end
-        end
-
-        // the body follows once the last header byte has left the coder
-        ST_FLUSH_WAIT: begin
-          if (hdr.done) begin
-            hdr_done_seen <= 1'b1;
-            hdr_bytes     <= hdr.bytes - (job_q.sop ? 32'd6 : 32'd0) - (job_q.eph ? 32'd2 : 32'd0);
-          end
-          if ((hdr_done_seen || hdr.done) && hdr_idle) begin
-            if (any_new) begin
-              mode  <= MODE_BODY;
-              state <= ST_WALK_START;
-            end else begin
-              state <= ST_PKT_DONE;
-            end
-          end
-        end
-
-        ST_PKT_DONE: begin
-          mode <= MODE_INCL;
-          packet_index <= packet_index + 1'b1;
-          state <= ST_PKT_WAIT;
         end
 
         ST_PARTS: begin
@@ -618,34 +749,34 @@ module hd_t2_engine
           end
         end
 
-        // ---------------------------------------------------------------------
-        // Walk over the bands and blocks of one precinct
-        // ---------------------------------------------------------------------
-
-        ST_WALK_START: begin
-          state <= ST_WALK;
-        end
-
-        ST_WALK: begin
-          if (walk_done) begin
-            state <= (mode == MODE_ZBP) ? ST_PRE_WAIT : ST_DRAIN;
-          end
-        end
-
-        // every step of the walk has reached the coder and block state
-        ST_DRAIN: begin
-          if (pipe_idle) begin
-            case (mode)
-              MODE_INCL: state <= ST_OPEN;
-              MODE_HDR:  state <= ST_FLUSH;
-              default:   state <= ST_PKT_DONE;
-            endcase
-          end
-        end
-
         default: state <= ST_IDLE;
       endcase
     end
   end
+
+`ifdef T2_DEBUG
+  always @(negedge clk) begin
+    if (hq_in_valid && hq_in_ready)
+      $display("%0t HQIN last=%0d cnt=%0d data=%h", $time, hq_in.last, hq_in.count, hq_in.data);
+    if (rq_valid && rq_ready)
+      $display("%0t RQPOP head=%0d", $time, rq_head);
+  end
+  always @(negedge clk) begin
+    if (out_valid && out_ready)
+      $display("%0t OUT turn=%0d cnt=%0d data=%h", $time, body_turn, out_count, out_data[63:0]);
+    if (hdr.done)
+      $display("%0t DONE bytes=%0d hv=%0d bin=%0d body=%0d", $time, hdr.bytes, hdr.valid, head_bin, sizes_body);
+    if (out_valid && out_ready && out_part_start)
+      $display("%0t PARTSTART bin=%0d", $time, head_bin);
+    if (open_valid && open_ready)
+      $display("%0t INFO bin=%0d layer=%0d", $time, item.step.bin, item.step.layer);
+    if (contrib.valid && contrib.ready)
+      $display("%0t OP %s blk=%0d x=%0d y=%0d np=%0d lay=%0d", $time, contrib.op.name(), item.step.block, contrib.x, contrib.y, contrib.new_passes, contrib.layer);
+    if (fetch_req_valid && fetch_req_ready && !loading)
+      $display("%0t REQ addr=%h bytes=%0d body=%0d", $time, fetch_req_addr, fetch_req_bytes, ahead_req_body);
+    if (ahead_req_valid && ahead_req_ready && ahead_req_end)
+      $display("%0t REQ END", $time);
+  end
+`endif
 
 endmodule

@@ -87,7 +87,10 @@ module hd_t2_geom
   logic          [         3:0] ycb;
   logic                         valid_band;
   hd_band_grid_t                grid;
+  // the block index is set as the entry is written
+  /* verilator lint_off UNUSEDSIGNAL */
   hd_band_grid_t                grid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   hd_res_grid_t                 res_grid_q;
   hd_box_t                      band_q;
   hd_box_t                      res_q;
@@ -99,13 +102,24 @@ module hd_t2_geom
   logic          [         3:0] yshift_q;
   logic                         band_ok_q;
   logic                         res_ok_q;
-  logic          [         1:0] phase;
   hd_res_grid_t                 res_grid;
   // a tile holds at most BLOCKS_MAX blocks, so the upper bits stay zero
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [2*GRID_W-1:0] area;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [   BLOCK_W:0] area_blocks;
+
+  // Entries pass three stages, one entry a clock: bounds, grids, then area
+  // and table write. Each stage carries the entry's place in the table.
+  logic                         s1_valid;
+  logic          [  COMP_W-1:0] s1_comp;
+  logic          [   RES_W-1:0] s1_res;
+  logic          [         1:0] s1_slot;
+  logic                         s2_valid;
+  logic          [  COMP_W-1:0] s2_comp;
+  logic          [   RES_W-1:0] s2_res;
+  logic          [         1:0] s2_slot;
+  logic                         last_entry;
 
   assign area_blocks = area[BLOCK_W:0];
 
@@ -124,27 +138,26 @@ module hd_t2_geom
                       ((level_res != '0) || (slot == '0)) && !box_empty(
       band_bounds
   );
+  // the scan ends with the last band of the tile's last component
+  assign last_entry = ((slot == 2'd2) || (level_res == '0)) &&
+                      (level_res == RES_W'(RESOLUTIONS - 1)) &&
+                      ((comp == COMP_W'(COMPS_MAX - 1)) || (int'(comp) + 1 >= int'(job.ncomp)));
 
-  // Three clocks a band: bounds, grids, then area and table write.
   always_ff @(posedge clk) begin
-    if (phase == 2'd0) begin
-      band_q <= band_bounds;
-      res_q <= res_bounds;
-      xcb_q <= xcb;
-      ycb_q <= ycb;
-      ppx_q <= ppx;
-      ppy_q <= ppy;
-      xshift_q <= band_ppx - xcb;
-      yshift_q <= band_ppy - ycb;
-      band_ok_q <= valid_band;
-      res_ok_q <= (int'(comp) < int'(job.ncomp)) && (level_res <= cfg.levels) && !box_empty(
-          res_bounds
-      );
-    end
-    if (phase == 2'd1) begin
-      grid_q     <= grid;
-      res_grid_q <= res_grid;
-    end
+    band_q <= band_bounds;
+    res_q <= res_bounds;
+    xcb_q <= xcb;
+    ycb_q <= ycb;
+    ppx_q <= ppx;
+    ppy_q <= ppy;
+    xshift_q <= band_ppx - xcb;
+    yshift_q <= band_ppy - ycb;
+    band_ok_q <= valid_band;
+    res_ok_q <= (int'(comp) < int'(job.ncomp)) && (level_res <= cfg.levels) && !box_empty(
+        res_bounds
+    );
+    grid_q     <= grid;
+    res_grid_q <= res_grid;
   end
 
   always_comb begin
@@ -154,7 +167,7 @@ module hd_t2_geom
     grid.y1     = band_ok_q ? GRID_W'(ceil_shift(band_q.y1, 5'(ycb_q))) : grid.y0;
     grid.xshift = xshift_q;
     grid.yshift = yshift_q;
-    grid.kbase  = BLOCK_W'(kbase);
+    grid.kbase  = '0;
     area        = (2 * GRID_W)'(grid_q.x1 - grid_q.x0) * (2 * GRID_W)'(grid_q.y1 - grid_q.y0);
 
     res_grid.x0 = GRID_W'(res_q.x0 >> ppx_q);
@@ -176,7 +189,14 @@ module hd_t2_geom
       level_res <= '0;
       slot      <= '0;
       kbase     <= '0;
-      phase     <= '0;
+      s1_valid  <= 1'b0;
+      s1_comp   <= '0;
+      s1_res    <= '0;
+      s1_slot   <= '0;
+      s2_valid  <= 1'b0;
+      s2_comp   <= '0;
+      s2_res    <= '0;
+      s2_slot   <= '0;
     end else if (start) begin
       running   <= 1'b1;
       ready     <= 1'b0;
@@ -184,32 +204,54 @@ module hd_t2_geom
       level_res <= '0;
       slot      <= '0;
       kbase     <= '0;
-      phase     <= '0;
-    end else if (running && phase != 2'd2) begin
-      phase <= phase + 2'd1;
-    end else if (running) begin
-      phase <= '0;
-      bands[(int'(comp)*RESOLUTIONS+int'(level_res))*3+int'(slot)] <= grid_q;
-      if (slot == '0) begin
-        resolutions[int'(comp)*RESOLUTIONS+int'(level_res)] <= res_grid_q;
-      end
-      kbase <= kbase + area_blocks;
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+    end else begin
+      // bounds of the entry in hand
+      s1_valid <= running;
+      s1_comp  <= comp;
+      s1_res   <= level_res;
+      s1_slot  <= slot;
+      s2_valid <= s1_valid;
+      s2_comp  <= s1_comp;
+      s2_res   <= s1_res;
+      s2_slot  <= s1_slot;
 
-      // LL only at resolution 0
-      if (slot == 2'd2 || level_res == '0) begin
-        slot <= '0;
-        if (level_res == RES_W'(RESOLUTIONS - 1)) begin
-          level_res <= '0;
-          if (comp == COMP_W'(COMPS_MAX - 1)) begin
-            running <= 1'b0;
-            ready   <= 1'b1;
+      if (running) begin
+        // LL only at resolution 0
+        if (last_entry) begin
+          running <= 1'b0;
+        end else if (slot == 2'd2 || level_res == '0) begin
+          slot <= '0;
+          if (level_res == RES_W'(RESOLUTIONS - 1)) begin
+            level_res <= '0;
+            comp      <= comp + 1'b1;
+          end else begin
+            level_res <= level_res + 1'b1;
           end
-          comp <= comp + 1'b1;
         end else begin
-          level_res <= level_res + 1'b1;
+          slot <= slot + 1'b1;
         end
-      end else begin
-        slot <= slot + 1'b1;
+      end
+
+      // the block index of each band follows the bands before it
+      if (s2_valid) begin
+        bands[(int'(s2_comp)*RESOLUTIONS+int'(s2_res))*3+int'(s2_slot)] <= '{
+            x0: grid_q.x0,
+            y0: grid_q.y0,
+            x1: grid_q.x1,
+            y1: grid_q.y1,
+            xshift: grid_q.xshift,
+            yshift: grid_q.yshift,
+            kbase: BLOCK_W'(kbase)
+        };
+        if (s2_slot == '0) begin
+          resolutions[int'(s2_comp)*RESOLUTIONS+int'(s2_res)] <= res_grid_q;
+        end
+        kbase <= kbase + area_blocks;
+        if (!s1_valid) begin
+          ready <= 1'b1;
+        end
       end
     end
   end

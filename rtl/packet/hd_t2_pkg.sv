@@ -183,6 +183,66 @@ package hd_t2_pkg;
     hd_blk_state_t      blk;
   } hd_t2_item_t;
 
+  // ---------------------------------------------------------------------------
+  // Real run: walk steps from the precinct walk to the block step
+  // ---------------------------------------------------------------------------
+
+  // A packet is three walks over its precinct: marking, code and body. Each
+  // walk but the tile's layout walks ends in a step of its own.
+  typedef enum logic [2:0] {
+    WK_BAND,
+    WK_BLOCK,
+    WK_OPEN,
+    WK_CLOSE,
+    WK_END
+  } hd_t2_kind_e;
+
+  typedef enum logic [1:0] {
+    WM_LAYOUT,
+    WM_MARK,
+    WM_CODE,
+    WM_BODY
+  } hd_t2_wmode_e;
+
+  // Block state of the real run, with the block's final length from its
+  // summary
+  typedef struct packed {
+    logic [LEN_W-1:0] final_length;
+    hd_blk_state_t    s;
+  } hd_t2_state_t;
+
+  // One walk step. A band step carries width, height and leaf base in x, y
+  // and block.
+  typedef struct packed {
+    hd_t2_kind_e        kind;
+    hd_t2_wmode_e       walk;
+    logic [3:0]         layer;
+    logic [3:0]         tag;
+    logic               multi;
+    logic [PART_W-1:0]  bin;
+    logic [BLOCK_W-1:0] block;
+    logic [CELL_W-1:0]  x;
+    logic [CELL_W-1:0]  y;
+  } hd_t2_step_t;
+
+  // A walk step with its block state, between the read-ahead and the block
+  // step
+  typedef struct packed {
+    hd_t2_step_t  step;
+    logic         read;
+    hd_t2_state_t blk;
+  } hd_t2_entry_t;
+
+  // One precinct-band of a packet's precinct
+  typedef struct packed {
+    logic               valid;
+    logic [CELL_W-1:0]  width;
+    logic [CELL_W-1:0]  height;
+    logic [BLOCK_W-1:0] base;
+    logic [BLOCK_W-1:0] first;
+    logic [BLOCK_W-1:0] stride;
+  } hd_t2_pband_t;
+
   // Pass-count codeword, left to right in the low bits
   function automatic logic [BITS_W+BITS_COUNT_W-1:0] pass_code(input logic [PASS_W-1:0] passes);
     logic [      BITS_W-1:0] bits;
