@@ -754,29 +754,5 @@ module hd_t2_engine
     end
   end
 
-`ifdef T2_DEBUG
-  always @(negedge clk) begin
-    if (hq_in_valid && hq_in_ready)
-      $display("%0t HQIN last=%0d cnt=%0d data=%h", $time, hq_in.last, hq_in.count, hq_in.data);
-    if (rq_valid && rq_ready)
-      $display("%0t RQPOP head=%0d", $time, rq_head);
-  end
-  always @(negedge clk) begin
-    if (out_valid && out_ready)
-      $display("%0t OUT turn=%0d cnt=%0d data=%h", $time, body_turn, out_count, out_data[63:0]);
-    if (hdr.done)
-      $display("%0t DONE bytes=%0d hv=%0d bin=%0d body=%0d", $time, hdr.bytes, hdr.valid, head_bin, sizes_body);
-    if (out_valid && out_ready && out_part_start)
-      $display("%0t PARTSTART bin=%0d", $time, head_bin);
-    if (open_valid && open_ready)
-      $display("%0t INFO bin=%0d layer=%0d", $time, item.step.bin, item.step.layer);
-    if (contrib.valid && contrib.ready)
-      $display("%0t OP %s blk=%0d x=%0d y=%0d np=%0d lay=%0d", $time, contrib.op.name(), item.step.block, contrib.x, contrib.y, contrib.new_passes, contrib.layer);
-    if (fetch_req_valid && fetch_req_ready && !loading)
-      $display("%0t REQ addr=%h bytes=%0d body=%0d", $time, fetch_req_addr, fetch_req_bytes, ahead_req_body);
-    if (ahead_req_valid && ahead_req_ready && ahead_req_end)
-      $display("%0t REQ END", $time);
-  end
-`endif
 
 endmodule
