@@ -13,7 +13,7 @@ bind hd_t2 hd_t2_chk u_chk (
     .arlen       (axi.arlen),
     .rvalid      (axi.rvalid),
     .rready      (axi.rready),
-    .beats_ready (u_engine.u_fetch.u_beats.in_ready),
+    .beats_ready (u_engine.r_body ? u_engine.u_body.r_room : u_engine.u_fetch.r_room),
     .pkt_valid   (pkt.valid),
     .pkt_ready   (pkt.ready),
     .pkt_data    (pkt.data),
@@ -74,9 +74,10 @@ bind hd_t2_engine hd_t2_perf_chk u_perf_chk (
     .entry_beat (step_take && fetch_valid),
     .setup      (state == ST_SETUP || (state == ST_RUN && pre)),
     .tail       (state inside {ST_PARTS, ST_CLEAN}),
+    .out_fire   (out_valid && out_ready),
     .out_stall  (out_valid && !out_ready),
+    .body_wait  (body_turn),
+    .fetch_wait (item_valid && item.read && !fetch_valid),
     .coder_wait (contrib.valid && !contrib.ready),
-    .fetch_wait ((item_valid && item.read && !fetch_valid) || (body_turn && !out_valid)),
-    .iter_wait  (!step_valid && !item_valid && !(state == ST_RUN && iter_done)),
-    .drain      (!step_valid && !item_valid)
+    .iter_wait  (!step_valid && !item_valid && !u_hdr.tree_busy)
 );

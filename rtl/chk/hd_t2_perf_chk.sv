@@ -17,17 +17,20 @@ module hd_t2_perf_chk (
     input logic body_beat,
     input logic header_beat,
     input logic entry_beat,
-    // causes of a clock, taken in this order when several hold
+    // Causes of a clock, taken in this order when several hold. The output
+    // port carries header and body beats, so each clock in which it moves
+    // no byte is charged to what it waits for.
     input logic setup,
     input logic tail,
+    input logic out_fire,
     input logic out_stall,
-    input logic coder_wait,
+    input logic body_wait,
     input logic fetch_wait,
-    input logic iter_wait,
-    input logic drain
+    input logic coder_wait,
+    input logic iter_wait
 );
 
-  localparam int unsigned CAUSES = 7;
+  localparam int unsigned CAUSES = 8;
 
   longint unsigned tiles;
   longint unsigned total;
@@ -45,12 +48,13 @@ module hd_t2_perf_chk (
   always_comb begin
     if (setup) cause = 0;
     else if (tail) cause = 1;
-    else if (out_stall) cause = 2;
-    else if (coder_wait) cause = 3;
-    else if (fetch_wait) cause = 4;
-    else if (iter_wait) cause = 5;
-    else if (drain) cause = 6;
-    else cause = 7;
+    else if (out_fire) cause = 2;
+    else if (out_stall) cause = 3;
+    else if (body_wait) cause = 4;
+    else if (fetch_wait) cause = 5;
+    else if (coder_wait) cause = 6;
+    else if (iter_wait) cause = 7;
+    else cause = 8;
   end
 
   always_ff @(posedge clk) begin
@@ -82,10 +86,10 @@ module hd_t2_perf_chk (
       end else if (active) begin
         active <= 1'b0;
         $display(
-            "PERF t2 tile=%0d clocks=%0d last_byte=%0d packets=%0d blocks=%0d coder_ops=%0d body_beats=%0d header_beats=%0d entries=%0d setup=%0d tail=%0d out_stall=%0d coder_wait=%0d fetch_wait=%0d iter_wait=%0d drain=%0d working=%0d",
+            "PERF t2 tile=%0d clocks=%0d last_byte=%0d packets=%0d blocks=%0d coder_ops=%0d body_beats=%0d header_beats=%0d entries=%0d setup=%0d tail=%0d output=%0d out_stall=%0d body_wait=%0d fetch_wait=%0d coder_wait=%0d iter_wait=%0d header_wait=%0d",
             tiles, total, last_out, packets, blocks, ops, body, header, entries, by_cause[0],
             by_cause[1], by_cause[2], by_cause[3], by_cause[4], by_cause[5], by_cause[6],
-            by_cause[7]);
+            by_cause[7], by_cause[8]);
         tiles <= tiles + 1;
       end
     end

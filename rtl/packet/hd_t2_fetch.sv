@@ -7,7 +7,10 @@ module hd_t2_fetch
   import hd_pkg::*;
 #(
     parameter int unsigned DEPTH    = 32,
-    parameter int unsigned REQUESTS = 8
+    parameter int unsigned REQUESTS = 8,
+    // beats held in a two-port memory ahead of a short queue in flops, so
+    // that enough bursts are in flight to cover the read latency
+    parameter bit          RAM      = 1'b0
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -158,9 +161,19 @@ module hd_t2_fetch
   // Data buffer
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned QUEUE = RAM ? 4 : DEPTH;
+  localparam int unsigned QCNT_W = $clog2(QUEUE + 1);
+
   logic                  beat_valid;
   logic                  beat_ready;
   logic [AXI_DATA_W-1:0] beat;
+  logic                  queue_in_valid;
+  logic [AXI_DATA_W-1:0] queue_in;
+  logic [    QCNT_W-1:0] queued;
+  // checked by the bound checker: a beat is never refused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  r_room;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign axi.rready = running;
 
@@ -168,20 +181,82 @@ module hd_t2_fetch
   /* verilator lint_off PINCONNECTEMPTY */
   hd_fifo #(
       .WIDTH(AXI_DATA_W),
-      .DEPTH(DEPTH)
+      .DEPTH(QUEUE)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (axi.rvalid && axi.rready),
+      .in_valid (queue_in_valid),
       .in_ready (),
-      .in_data  (axi.rdata),
+      .in_data  (queue_in),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data (beat),
-      .count    (buffered)
+      .count    (queued)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  if (RAM) begin : g_ram
+
+    localparam int unsigned PTR_W = $clog2(DEPTH);
+
+    logic [   PTR_W-1:0] wr_ptr;
+    logic [   PTR_W-1:0] rd_ptr;
+    logic [   CNT_W-1:0] stored;
+    logic                rd_issue;
+    logic                rd_pending;
+    logic [AXI_DATA_W-1:0] rd_data;
+
+    // The memory's word comes a clock after its read, and the queue keeps
+    // room for it.
+    assign rd_issue = (stored != '0) && (32'(queued) + 32'(rd_pending) < QUEUE - 1);
+
+    hd_ram_2p #(
+        .WIDTH (AXI_DATA_W),
+        .DEPTH (DEPTH),
+        .MASKED(1'b0)
+    ) u_store (
+        .clk    (clk),
+        .rd_en  (rd_issue),
+        .rd_addr(rd_ptr),
+        .rd_data(rd_data),
+        .wr_en  (axi.rvalid && axi.rready),
+        .wr_addr(wr_ptr),
+        .wr_data(axi.rdata),
+        .wr_mask('1)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        wr_ptr     <= '0;
+        rd_ptr     <= '0;
+        stored     <= '0;
+        rd_pending <= 1'b0;
+      end else begin
+        if (axi.rvalid && axi.rready) begin
+          wr_ptr <= wr_ptr + 1'b1;
+        end
+        if (rd_issue) begin
+          rd_ptr <= rd_ptr + 1'b1;
+        end
+        stored     <= stored + CNT_W'(axi.rvalid && axi.rready) - CNT_W'(rd_issue);
+        rd_pending <= rd_issue;
+      end
+    end
+
+    assign queue_in_valid = rd_pending;
+    assign queue_in       = rd_data;
+    assign buffered       = stored + CNT_W'(rd_pending) + CNT_W'(queued);
+    assign r_room         = stored != CNT_W'(DEPTH);
+
+  end else begin : g_flops
+
+    assign queue_in_valid = axi.rvalid && axi.rready;
+    assign queue_in       = axi.rdata;
+    assign buffered       = CNT_W'(queued);
+    assign r_room         = queued != QCNT_W'(QUEUE);
+
+  end
 
   // ---------------------------------------------------------------------------
   // Annotation
