@@ -96,65 +96,141 @@ module hd_t2_block
   // Pass entries and codeword segments
   // ---------------------------------------------------------------------------
 
-  logic           [PASS_W-1:0] scan_pass;
-  logic           [PASS_W-1:0] scan_end;
-  logic           [PASS_W-1:0] trunc_best;
-  logic           [ LEN_W-1:0] trunc_length;
-  logic           [PASS_W-1:0] seg_count;
-  logic           [PASS_W-1:0] seg_total;
-  logic           [PASS_W-1:0] seg_emit;
-  logic           [ LEN_W-1:0] seg_start;
-  logic           [       4:0] seg_lblock;
-  logic           [ LEN_W-1:0] seg_first_length;
-  logic           [       2:0] seg_first_log2;
-  logic                        seg_read_pending;
-  logic                        entry_half;
+  logic [PASS_W-1:0] scan_pass;
+  logic [PASS_W-1:0] scan_end;
+  logic [PASS_W-1:0] trunc_best;
+  logic [ LEN_W-1:0] trunc_length;
+  logic [PASS_W-1:0] seg_count;
+  logic [ LEN_W-1:0] seg_start;
+  logic [       4:0] seg_lblock;
+
+  // A beat holds two pass entries, both taken in one clock. Entry a is the
+  // first one in range, b the second where the beat holds it.
+  typedef struct packed {
+    logic             valid;
+    logic             final_pass;
+    logic             closes;
+    logic             above;
+    logic [LEN_W-1:0] length;
+    logic [LEN_W-1:0] seg_end;
+    logic [LEN_W-1:0] seg_len;
+    logic [2:0]       log2;
+    logic [5:0]       need;
+  } scan_t;
+
   // the reserved bits of a pass entry are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_pass_entry_t              entry;
+  hd_pass_entry_t entry_a;
+  hd_pass_entry_t entry_b;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        entry_second;
-  logic                        entry_closes;
-  logic                        entry_final;
-  logic                        entry_above;
-  logic           [ LEN_W-1:0] entry_end;
-  logic           [ LEN_W-1:0] entry_len;
-  logic           [PASS_W-1:0] entry_passes;
-  logic           [       2:0] entry_log2;
-  logic           [       5:0] entry_bits;
-  logic           [       5:0] entry_need;
-
-  assign entry = hd_pass_entry_t'(beat_data[64*(int'(beat_lo[3])+int'(entry_half))+:64]);
-  assign entry_second = !beat_lo[3] && (beat_count == 5'd16);
-  assign entry_final = scan_pass + 1'b1 == scan_end;
-  assign entry_closes = entry.term || entry_final;
-  assign entry_above = entry.hull && ({1'b0, entry.slope} >= threshold_l);
-  // a cut pass ends at the record's byte count
-  assign entry_end = (blk.s.filled && entry_final) ? blk.s.new_length : entry.length;
-  assign entry_len = entry_end - seg_start;
-  assign entry_passes = seg_count + 1'b1;
-  assign entry_log2 = floor_log2(entry_passes);
-  assign entry_bits = 6'(bit_length(entry_len));
-  assign entry_need = (entry_bits > 6'(entry_log2)) ? entry_bits - 6'(entry_log2) : 6'd0;
-  assign beat_take = (state inside {ST_TRUNC, ST_SEG_FETCH}) &&
-                     (entry_half || !entry_second || entry_final);
-
-  // entry bits: 23:0 segment length, 26:24 log2 of its pass count
+  // entry a is always present
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] seg_rd_data;
+  scan_t          a;
   /* verilator lint_on UNUSEDSIGNAL */
+  scan_t          b;
+  logic [ LEN_W-1:0] b_start;
+  logic [PASS_W-1:0] b_count;
+
+  assign entry_a = hd_pass_entry_t'(beat_data[64*int'(beat_lo[3])+:64]);
+  assign entry_b = hd_pass_entry_t'(beat_data[127:64]);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic scan_t scan_entry(input hd_pass_entry_t e, input logic present,
+                                       input logic last_one, input logic [LEN_W-1:0] from,
+                                       input logic [PASS_W-1:0] count, input logic cut,
+                                       input logic [LEN_W-1:0] cut_end,
+                                       input logic [SLOPE_W:0] thr);
+    scan_t r;
+    r.valid      = present;
+    r.final_pass = last_one;
+    r.closes     = e.term || last_one;
+    r.above      = e.hull && ({1'b0, e.slope} >= thr);
+    r.length     = e.length;
+    // a cut pass ends at the record's byte count
+    r.seg_end    = (cut && last_one) ? cut_end : e.length;
+    r.seg_len    = r.seg_end - from;
+    r.log2       = floor_log2(count + 1'b1);
+    r.need       = (6'(bit_length(r.seg_len)) > 6'(r.log2)) ?
+                   6'(bit_length(r.seg_len)) - 6'(r.log2) : 6'd0;
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    a = scan_entry(entry_a, 1'b1, scan_pass + 1'b1 == scan_end, seg_start, seg_count,
+                   blk.s.filled, blk.s.new_length, threshold_l);
+    b_start = a.closes ? a.seg_end : seg_start;
+    b_count = a.closes ? '0 : seg_count + 1'b1;
+    b = scan_entry(entry_b, !beat_lo[3] && (beat_count == 5'd16) && !a.final_pass,
+                   scan_pass + PASS_W'(2) == scan_end, b_start, b_count, blk.s.filled,
+                   blk.s.new_length, threshold_l);
+  end
+
+  assign beat_take = state inside {ST_TRUNC, ST_SEG_FETCH};
+
+  // Lblock that the closed segments need so far
+  logic [4:0] lblock_max;
+
+  always_comb begin
+    lblock_max = seg_lblock;
+    if (a.closes && a.need > 6'(lblock_max)) lblock_max = 5'(a.need);
+    if (b.valid && b.closes && b.need > 6'(lblock_max)) lblock_max = 5'(b.need);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Codeword segments, four a word
+  // ---------------------------------------------------------------------------
+
+  // Closed segments gather four at a time and go to the memory as one word.
+  // A contribution's last segments stay in the gathering register, so a
+  // contribution of up to four segments never reads the memory.
+  localparam int unsigned SEG_FIELD = LEN_W + 3;
+  localparam int unsigned WORDS_W = PASS_W - 1;
+
+  typedef logic [SEG_FIELD-1:0] seg_t;
+
+  seg_t   [3:0] gather;
+  logic   [2:0] gathered;
+  logic   [WORDS_W-1:0] words;
+  logic   [WORDS_W-1:0] emit_word;
+  logic         emit_pending;
+  seg_t   [4:0] joined;
+  logic   [2:0] joined_n;
+  logic         word_write;
+  seg_t   [3:0] word_rd;
+
+  always_comb begin
+    joined   = '0;
+    joined_n = gathered;
+    for (int i = 0; i < 4; i++) begin
+      if (3'(i) < gathered) joined[i] = gather[i];
+    end
+    if (state == ST_SEG_FETCH && beat_valid) begin
+      if (a.closes) begin
+        joined[joined_n] = {a.log2, a.seg_len};
+        joined_n = joined_n + 1'b1;
+      end
+      if (b.valid && b.closes) begin
+        joined[joined_n] = {b.log2, b.seg_len};
+        joined_n = joined_n + 1'b1;
+      end
+    end
+  end
+
+  assign word_write = joined_n >= 3'd4;
 
   hd_ram_2p #(
-      .WIDTH(32),
-      .DEPTH(1 << PASS_W)
+      .WIDTH (4 * SEG_FIELD),
+      .DEPTH (1 << WORDS_W),
+      .MASKED(1'b0)
   ) u_segments (
       .clk    (clk),
       .rd_en  (1'b1),
-      .rd_addr(seg_emit),
-      .rd_data(seg_rd_data),
-      .wr_en  ((state == ST_SEG_FETCH) && beat_valid && entry_closes),
-      .wr_addr(seg_total),
-      .wr_data(32'({entry_log2, entry_len})),
+      .rd_addr(emit_word),
+      .rd_data(word_rd),
+      .wr_en  (word_write),
+      .wr_addr(words),
+      .wr_data(joined[3:0]),
       .wr_mask('1)
   );
 
@@ -267,15 +343,27 @@ module hd_t2_block
         contrib.first = !included && (blk.s.new_passes != '0);
         contrib_valid = 1'b1;
       end
-      // one segment a beat, the head on the first
+      // four segments a beat, the head on the first
       ST_SEG_EMIT: begin
-        contrib.first         = seg_emit == '0;
-        contrib.last          = seg_emit + 1'b1 == seg_total;
-        contrib.lblock_need   = seg_lblock;
-        contrib.seg_count     = SEG_W'(1);
-        contrib.seg_length[0] = (seg_emit == '0) ? seg_first_length : seg_rd_data[LEN_W-1:0];
-        contrib.seg_log2[0]   = (seg_emit == '0) ? seg_first_log2 : seg_rd_data[LEN_W+2:LEN_W];
-        contrib_valid         = (seg_emit == '0) || !seg_read_pending;
+        contrib.first       = emit_word == '0;
+        contrib.last        = (emit_word == words) ||
+                              ((emit_word + 1'b1 == words) && (gathered == '0));
+        contrib.lblock_need = seg_lblock;
+        if (emit_word == words) begin
+          contrib.seg_count = SEG_W'(gathered);
+          for (int i = 0; i < 4; i++) begin
+            contrib.seg_length[i] = gather[i][LEN_W-1:0];
+            contrib.seg_log2[i]   = gather[i][SEG_FIELD-1-:3];
+          end
+          contrib_valid = 1'b1;
+        end else begin
+          contrib.seg_count = SEG_W'(4);
+          for (int i = 0; i < 4; i++) begin
+            contrib.seg_length[i] = word_rd[i][LEN_W-1:0];
+            contrib.seg_log2[i]   = word_rd[i][SEG_FIELD-1-:3];
+          end
+          contrib_valid = !emit_pending;
+        end
       end
       default: ;
     endcase
@@ -369,14 +457,13 @@ module hd_t2_block
       trunc_best       <= '0;
       trunc_length     <= '0;
       seg_count        <= '0;
-      seg_total        <= '0;
-      seg_emit         <= '0;
       seg_start        <= '0;
       seg_lblock       <= '0;
-      seg_first_length <= '0;
-      seg_first_log2   <= '0;
-      seg_read_pending <= 1'b0;
-      entry_half       <= 1'b0;
+      gather           <= '0;
+      gathered         <= '0;
+      words            <= '0;
+      emit_word        <= '0;
+      emit_pending     <= 1'b0;
       any_new          <= 1'b0;
       skipping         <= 1'b0;
       body_bytes       <= '0;
@@ -413,10 +500,10 @@ module hd_t2_block
           trunc_best   <= head.s.done_passes;
           trunc_length <= head.s.done_length;
           seg_count    <= '0;
-          seg_total    <= '0;
           seg_start    <= head.s.done_length;
           seg_lblock   <= head.s.lblock;
-          entry_half   <= 1'b0;
+          gathered     <= '0;
+          words        <= '0;
           if (item_valid && is_block && item.read && !head_drop) begin
             if (st.walk == WM_MARK) begin
               scan_end <= head.s.passes;
@@ -432,16 +519,26 @@ module hd_t2_block
         // the threshold is the truncation point.
         ST_TRUNC: begin
           if (beat_valid) begin
-            entry_half <= entry_second && !entry_half;
-            scan_pass  <= scan_pass + 1'b1;
-            if (entry_above) begin
+            scan_pass <= scan_pass + (b.valid ? PASS_W'(2) : PASS_W'(1));
+            if (b.valid && b.above) begin
+              trunc_best   <= scan_pass + PASS_W'(2);
+              trunc_length <= b.length;
+            end else if (a.above) begin
               trunc_best   <= scan_pass + 1'b1;
-              trunc_length <= entry.length;
+              trunc_length <= a.length;
             end
-            if (entry_final) begin
-              blk.s.new_passes <= entry_above ? scan_pass + 1'b1 : trunc_best;
-              blk.s.new_length <= entry_above ? entry.length : trunc_length;
-              state            <= ST_MARK;
+            if (a.final_pass || (b.valid && b.final_pass)) begin
+              if (b.valid && b.above) begin
+                blk.s.new_passes <= scan_pass + PASS_W'(2);
+                blk.s.new_length <= b.length;
+              end else if (a.above) begin
+                blk.s.new_passes <= scan_pass + 1'b1;
+                blk.s.new_length <= a.length;
+              end else begin
+                blk.s.new_passes <= trunc_best;
+                blk.s.new_length <= trunc_length;
+              end
+              state <= ST_MARK;
             end
           end
         end
@@ -452,43 +549,44 @@ module hd_t2_block
           end
         end
 
-        // pass entries to codeword segments, one entry a clock
+        // pass entries to codeword segments, two entries a clock
         ST_SEG_FETCH: begin
           if (beat_valid) begin
-            entry_half <= entry_second && !entry_half;
-            scan_pass  <= scan_pass + 1'b1;
-            if (entry_closes) begin
-              seg_total <= seg_total + 1'b1;
-              seg_count <= '0;
-              seg_start <= entry_end;
-              if (seg_total == '0) begin
-                seg_first_length <= entry_len;
-                seg_first_log2   <= entry_log2;
-              end
-              if (entry_need > 6'(seg_lblock)) begin
-                seg_lblock <= 5'(entry_need);
-              end
+            scan_pass <= scan_pass + (b.valid ? PASS_W'(2) : PASS_W'(1));
+            if (b.valid) begin
+              seg_start <= b.closes ? b.seg_end : b_start;
+              seg_count <= b.closes ? '0 : b_count + 1'b1;
             end else begin
-              seg_count <= entry_passes;
+              seg_start <= a.closes ? a.seg_end : seg_start;
+              seg_count <= a.closes ? '0 : seg_count + 1'b1;
             end
-            if (entry_final) begin
-              blk.s.new_length <= entry_end;
-              seg_emit         <= '0;
-              seg_read_pending <= 1'b1;
+            seg_lblock <= lblock_max;
+            if (word_write) begin
+              words     <= words + 1'b1;
+              gather[0] <= joined[4];
+              gathered  <= joined_n - 3'd4;
+            end else begin
+              gather   <= joined[3:0];
+              gathered <= joined_n;
+            end
+            if (a.final_pass || (b.valid && b.final_pass)) begin
+              blk.s.new_length <= b.valid ? b.seg_end : a.seg_end;
+              emit_word        <= '0;
+              emit_pending     <= 1'b1;
               state            <= ST_SEG_EMIT;
             end
           end
         end
 
-        // the first segment is held in flops, later ones come from the memory
+        // a word a beat from the memory, the gathered segments last
         ST_SEG_EMIT: begin
-          seg_read_pending <= 1'b0;
+          emit_pending <= 1'b0;
           if (contrib_fire) begin
-            seg_read_pending <= 1'b1;
+            emit_pending <= 1'b1;
             if (contrib.last) begin
               state <= ST_HEAD;
             end else begin
-              seg_emit <= seg_emit + 1'b1;
+              emit_word <= emit_word + 1'b1;
             end
           end
         end
