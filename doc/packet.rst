@@ -10,10 +10,11 @@ tile-parts and writes the codestream. Both take the tile at the job
 handshake with ``hd_ctrl``, which offers ``job_t2`` and ``job_cs`` together.
 
 The packets are produced by ``hd_t2_engine``. The dry run of ``hd_rate``
-does not use the engine. It builds its own walk from ``hd_t2_geom``,
-``hd_t2_iter`` and ``hd_t2_walk`` and holds its own ``hd_t2_coder``, so the
-dry run of tile n + 1 never touches the state of the real run of tile n. The
-parts of the packet stage are listed below.
+does not use the engine. It walks the packets with its own counters, uses
+``hd_t2_geom`` and ``hd_t2_iter`` for its band table and its commit sweep,
+and holds its own ``hd_t2_coder``, so the dry run of tile n + 1 never
+touches the state of the real run of tile n. The parts of the packet stage
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -21,78 +22,114 @@ parts of the packet stage are listed below.
    * - Module
      - Function
    * - ``hd_t2_engine``
-     - Job start, packet sequence, block state, packet sizes, output mux
+     - Tile set-up, the stream of walk steps, header queue, output of
+       headers and bodies, packet sizes
    * - ``hd_t2_fill``
      - Fill records of the allocation, one queue a layer
-   * - ``hd_t2_order``
-     - Geometry, packet order and precinct walk of the engine
    * - ``hd_t2_parts``
      - Packet bytes of every tile-part and every layer
    * - ``hd_t2_iter``
      - Precinct order of the node layout and packet order of the progression
    * - ``hd_t2_walk``
-     - Bands and blocks of one precinct, block index and leaf base
+     - Precinct set-up of each packet and its walk steps, one a clock
    * - ``hd_t2_ahead``
-     - Read-ahead: block state, fill record, slot addresses and port B
-       request of each walk step, and the queue of steps in flight
+     - Read-ahead: block state, fill record, slot addresses and read
+       request of each step, the blocks in flight and the queue of steps
    * - ``hd_t2_block``
-     - Block steps in walk order: truncation, contribution, state update
+     - Steps in walk order: truncation, contributions, packet open and
+       close, state update
    * - ``hd_t2_geom``
      - Block grid of every band and precinct grid of every resolution
    * - ``hd_t2_coder``
      - Header coder (section 3), one instance per engine
    * - ``hd_t2_fetch``
-     - Port B reads of byte ranges with per-beat byte offset and count
+     - Port B reads of byte ranges with per-beat byte offset and count,
+       beats held in flops or in a two-port memory
 
 1.1 Tile start
 --------------
 
 At the job handshake the engine copies the descriptor, the slot layout, the
-per-layer ``every_pass`` flags and thresholds, and then runs three steps.
+per-layer ``every_pass`` flags and thresholds, and then runs three steps at
+once.
 
-1. ``hd_t2_geom`` fills its band table, one band a clock, in block-numbering
-   order. Each entry holds the band's code-block cell range, the precinct to
-   cell shift and the index k of its first block.
-2. The block summaries are read from the pass tables, one 16-byte beat a
-   block, into the block-state memory. The node memories were cleared at the
-   end of the previous tile, one address a clock in every level, while the
-   engine waited for this one. After a reset or flush the clear runs here,
-   in parallel with the summary reads.
-3. Every precinct-band of the tile is walked, and the zero bit-plane value of
-   every block is carried up its tree as a running minimum.
+1. ``hd_t2_geom`` fills its band table in block-numbering order through a
+   three-stage pipeline, one band a clock: bounds, grids, then area and
+   table write. Each entry holds the band's code-block cell range, the
+   precinct to cell shift and the index k of its first block. The scan
+   ends with the tile's last component, so three components take 48
+   entries and about 50 clocks.
+2. The block summaries are read from the pass tables, one 16-byte read a
+   block with up to 16 reads in flight, into the block-state memory. Each
+   block keeps its pass count, zero bit-planes and final length.
+3. The node memories were cleared at the end of the previous tile, one
+   address a clock in every level, while the engine waited for this one.
+   After a reset or flush the clear runs here. The set-up ends when the
+   clear has finished.
+
+The iterator then offers every precinct of the tile by component and
+resolution, and each is walked with a ``COP_LAYOUT`` step a block, which
+carries the block's zero bit-plane value up its tree as a running minimum.
+The packets follow in the same stream of steps as soon as the iterator has
+offered the last layout precinct.
 
 1.2 Packets
 -----------
 
-``hd_t2_walk`` visits the bands of a precinct in the order LL, HL, LH, HH
-and the blocks of each band in raster order. For every non-empty
-precinct-band it first offers a ``COP_BAND`` step and then one step a
-block. A packet is made in up to three walks.
+``hd_t2_walk`` takes the packet in hand at the iterator and sets up its
+precinct in three clocks while the iterator holds it: each of the three
+precinct-bands is clipped to the band's block grid, and two pipeline stages
+then form its leaf base, its first block index and the band's row step. The
+descriptor waits in a queue of two, so the set-up of the next packet runs
+while this one is walked. The walk visits the bands in the order LL, HL, LH,
+HH and the blocks of each band in raster order, one step a clock, with the
+next row's first block a band row further on. A packet is three walks over
+its precinct, each ending in a step of its own:
 
-1. Marking. A block with a fill record for the layer (section 1.4) takes
-   the point of the record. Otherwise a block takes every pass when the
-   layer's ``every_pass`` flag is set, or its remaining pass entries are read
-   and the block stops at its last hull point whose slope is at least the
-   layer's threshold, or at its point of the previous layer if that is
-   later. Every block is sent as ``COP_MARK``, flagged when this layer
-   includes it for the first time.
-2. Header. ``COP_OPEN`` writes SOP and the first header bit, which tells
-   whether any block contributes. For a contributing packet each block is
-   sent as ``COP_CODE``. The pass entries of a block with new passes are
-   read into a segment memory first, where a codeword segment ends at every
-   entry with the segment bit set and at the last pass of the contribution,
-   and its contribution then takes one beat a segment. The first segment
-   starts at the bytes already sent, so it also holds the rest of a pass cut
-   in an earlier layer. ``COP_CLOSE`` ends the header and writes EPH.
-   ``Nsop`` counts the tile's packets from zero.
-3. Body. Once the last header byte has left the coder, the code bytes of
-   every contributing block are read from its area and passed on in header
-   order.
+1. Marking. A ``COP_BAND`` step for every non-empty precinct-band and a
+   step a block, then an open step. A block with a fill record for the
+   layer (section 1.4) takes the point of the record. Otherwise a block
+   takes every pass when the layer's ``every_pass`` flag is set, or its
+   remaining pass entries are read and the block stops at its last hull
+   point whose slope is at least the layer's threshold, or at its point of
+   the previous layer if that is later. The step keeps the end of the
+   contribution in the block state: the record's byte count, the final
+   length, or the length of the chosen pass. Every block is sent as
+   ``COP_MARK``, flagged when this layer includes it for the first time.
+   The open step sends ``COP_OPEN``, which writes SOP and the first header
+   bit, whether any block of the packet contributes.
+2. Header. The same bands and blocks as ``COP_CODE``, then a close step
+   that sends ``COP_CLOSE``, which ends the header and writes EPH. Where the
+   component's style has neither terminate-all nor bypass, a contribution
+   is one codeword segment from the bytes already sent to the end kept by
+   the marking step, and the step leaves in one clock without a read. The
+   pass entries of a contribution that may hold several segments are read,
+   two entries a clock. A codeword segment ends at every entry with the
+   segment bit set and at the last pass of the contribution, and the
+   contribution then takes one beat for every four segments. The first
+   segment starts at the bytes already sent, so it also holds the rest of
+   a pass cut in an earlier layer. ``Nsop`` counts the tile's packets from
+   zero.
+3. Body. A step a block, which reads the block's new code bytes, and an end
+   step that marks the end of the packet's body among the reads.
 
-The steps of a walk pass through the pipeline below, one step a clock
-where nothing waits. A walk ends when its last step has left
-``hd_t2_block``, because the next walk reads the state that this one
-writes and ``COP_OPEN`` needs the result of the marking walk.
+An empty packet has no code or body walk. The open step reports the empty
+packet to the walk, which goes to the packet's close and end steps at once,
+and the steps of the two walks already in the pipeline leave without
+effect.
+
+The steps of all walks pass through the pipeline below in one stream, one
+step a clock where nothing waits. No walk waits for the one before it to
+drain. A step reads its block's state when it enters the read stage, and
+the marking step of a block writes what its code step reads, which writes
+what its body step reads, which writes what the marking step of the next
+layer reads. So the read stage keeps the blocks of the marking, code and
+body steps between itself and the block step, up to 18, and holds a step of
+a block in that list until the earlier step has left the block step.
+Within a walk every block is distinct, so the list only orders the walks
+of one precinct. The open step follows the packet's marking steps through
+the block step, so ``COP_OPEN`` knows whether the packet has a
+contribution.
 
 .. list-table::
    :header-rows: 1
@@ -100,13 +137,15 @@ writes and ``COP_OPEN`` needs the result of the marking walk.
    * - Stage
      - Module
      - Work
+   * - Set-up
+     - ``hd_t2_walk``
+     - Three clocks a packet, ahead of the walk
    * - Walk
      - ``hd_t2_walk``
-     - One block a clock along a row of a precinct-band, four clocks at
-       each row change and about ten at each band
+     - One step a clock, no clock at a row or band change
    * - Read
      - ``hd_t2_ahead``
-     - Block-state read and fill-record lookup
+     - Block-state read, blocks in flight, fill-record lookup
    * - Request
      - ``hd_t2_ahead``
      - Pass-table or code-byte address of the block, port B request
@@ -115,46 +154,63 @@ writes and ``COP_OPEN`` needs the result of the marking walk.
      - Up to 16 steps whose reads are in flight, in walk order
    * - Step
      - ``hd_t2_block``
-     - Pass entries, contribution to the coder, block-state write
+     - Pass entries, contribution or packet end to the coder, block-state
+       write
 
 A read is requested only for a step that needs data: a marking step without
-a fill record or ``every_pass``, a header step with new passes and a body
-step with new bytes. The requests of later blocks are issued while the block
-step still waits for the entries of an earlier one, so up to eight reads
-(the reader's request queue) are in flight and the read latency is paid
-about once a walk. Port B returns the beats of one ID in request order, so
-the block step takes the entries of the queue's oldest step from the reader
-without a tag. A step without a read leaves ``hd_t2_block`` in the clock in
-which it reaches the head of the queue. A step with pass entries takes one
-clock an entry and two clocks more, and each codeword segment after the
-first adds two clocks. Body beats go from the reader to the output and never
-enter the block step.
+a fill record or ``every_pass``, a code step with new passes of a component
+whose style may end a segment inside a contribution, and a body step with
+new bytes. The requests of later steps are issued while the block step
+still waits for the entries of an earlier one. A step without pass entries
+leaves ``hd_t2_block`` in the clock in which it reaches the head of the
+queue. A marking step with pass entries takes one clock a beat of two
+entries and one clock more. A code step with pass entries takes one clock a
+beat of entries, one clock, and one clock for every beat of four segments
+after the first.
 
-The body walk ends when its last read has been requested, and the next
-packet's marking walk starts while the body bytes are still leaving. Port B
-returns the body beats ahead of the next packet's pass entries, and the
-reader's beats go to the output for as long as a body read is pending. The
-next packet's header bytes wait in the coder's output register until the
-last body byte has left, so the stream keeps packet order.
+Pass entries and code bytes come from two readers (section 1.5), so the
+pass entries of the next packets never wait behind a body. A packet's
+header bytes wait in a queue of 64 beats, and its body bytes follow from
+the body reader, so the coder goes on with the next packets while a body
+leaves.
 
 1.3 Progression orders
 ----------------------
 
 All five orders are built. LRCP and RLCP loop over layers, resolutions,
 components and precincts. RPCL, PCRL and CPRL loop over positions on the
-reference grid, starting at the tile origin and stepping to the next
-multiple of the smallest precinct step of the tile. A packet is emitted at a
-position that starts a precinct of the component and resolution, by the
-test of T.800 B.12.1.3, and the layers of that precinct follow one another.
-The smallest step is reduced over every component and resolution as a tree
-and registered at the job start, so it is off the position step.
+reference grid. A packet is emitted at a position that starts a precinct of
+the component and resolution, by the test of T.800 B.12.1.3, and the layers
+of that precinct follow one another.
+
+A component and resolution starts its precincts at the multiples of its own
+step on the reference grid, 2 to the power of its precinct exponent plus its
+levels below the top, and at the tile origin where that is unaligned. When
+the position loop starts, ``hd_t2_iter`` registers the two steps and the two
+origin flags of every component and resolution, and whether it has
+precincts, one pair a clock (24 clocks). The pairs in play are those of the
+outer loop's value: the resolution for RPCL, the component for CPRL, and
+every pair for PCRL. From these the next position takes a fixed number of
+clocks.
+
+* Along a row, the position moves to the next multiple of the smallest step
+  over the pairs in play that start a precinct row at the current row.
+* After the row, it moves to the next multiple of the smallest vertical step
+  over the pairs in play, and the row starts at the tile's left edge where
+  one of its pairs starts a precinct there, or else at the first step after
+  it.
+* At each position the pairs that start a precinct there are found at once,
+  and each is taken in the order's inner loop with a priority pick.
+
+Every position visited therefore starts a precinct, and a packet costs five
+clocks of the iterator (pick, precinct coordinates, two for the precinct
+index, offer), a position change two or three more. The iterator runs ahead
+of the walk by the descriptor queue of ``hd_t2_walk``.
 
 With ``one_layer`` set at ``start_pkt``, ``hd_t2_iter`` offers only the
-packets of ``walk_layer``, in the order of the job's progression. The
-positional orders still step every position, but offer no packet of
-another layer. The rate stage walks each layer this way, so its fill steps
-visit the blocks in the order of the layer's packets. The engine leaves both
-inputs low.
+packets of ``walk_layer``, in the order of the job's progression. The rate
+stage's commit sweep walks each layer this way, so its fill records come in
+the order of the layer's packets. The engine leaves both inputs low.
 
 1.4 Fill records
 ----------------
@@ -229,6 +285,27 @@ the packet bytes, over ``hd_pkt_if``. Its signals are listed below.
 A beat never holds bytes of two packets. A header beat holds the bytes of
 one packer step (section 3.3), and body beats carry the bytes of one read
 beat aligned to bit 0.
+
+The coder's header beats enter a queue of 64 beats, a two-port memory ahead
+of four beats in flops. The last beat of each packet is marked, with an
+empty entry where ``COP_CLOSE`` adds no byte. The output takes a packet's
+header beats from the queue, then its body beats from the body reader up to
+the end step of its body walk, then the next packet's header. The queue
+also marks the first beat of a packet whose tile-part bin differs from the
+packet before, which becomes ``part_start``. Each packet's bin and layer are
+queued when its open step leaves the block step and its body bytes when its
+close step does, and both leave with the coder's size report, which adds
+the packet to its tile-part.
+
+The run has two readers on port B, each a ``hd_t2_fetch``: one for the
+summaries and pass entries with a 64-beat memory, one for code bytes with a
+128-beat memory, enough to keep a body streaming against a read latency of
+100 clocks. Each issues a burst only with room for all its beats. A burst of
+either reader is offered on the port, pass entries first, and the reader of
+every burst taken is queued (up to 64 bursts), so each returning beat goes
+to the reader of the oldest open burst. The body reads and the end steps of
+the bodies are queued in request order (up to 32), and the head tells the
+output whether the next body beat belongs to the packet in hand.
 
 The allocation from ``hd_rate`` is copied into a one-entry buffer as soon as
 it is offered, and the job of the same tile is taken only while the buffer
@@ -571,17 +648,19 @@ The ports of the two units are listed below. Every unit also has ``clk``,
      - ``hd_done_if.unit``
      - Tile completion
 
-The engine's reader queues up to eight byte ranges, keeps a 32-beat buffer
-and issues a burst only with room for all of its beats, so ``RREADY`` is
-never low while read data is offered. A burst may follow the one being
-accepted in the next clock, so a run of one-beat reads takes one clock
-each while ``ARREADY`` is high.
+Each of the engine's readers queues up to 16 byte ranges, keeps its beats
+in a two-port memory (64 beats for pass entries, 128 for code bytes) ahead
+of four in flops, and issues a burst only with room for all of its beats,
+so ``RREADY`` is never low while read data is offered. A burst may follow
+the one being accepted in the next clock, so a run of one-beat reads takes
+one clock each while ``ARREADY`` is high. ``hd_rate`` uses the same reader
+with a 32-beat queue in flops.
 
 6. Memories
 ===========
 
-The memories of one engine are listed below. ``hd_rate`` and ``hd_t2`` each
-hold one set.
+The memories of the real run are listed below. ``hd_rate`` holds its own
+node memories and block records (rate stage datasheet).
 
 .. list-table::
    :header-rows: 1
@@ -593,16 +672,34 @@ hold one set.
      - 13 level memories, 12,219 x 24 bits in all (section 3.1)
      - ``hd_ram_2p``
    * - Block state
-     - 4,096 x 84 bits
+     - 4,096 x 108 bits
      - ``hd_ram_2p``
    * - Fill records
      - 4,096 x 48 bits
      - ``hd_ram_2p``
-   * - Codeword segments of one block
-     - 256 x 32 bits
+   * - Codeword segments of one block, four a word
+     - 128 x 108 bits
      - ``hd_ram_2p``
+   * - Header queue
+     - 64 x 70 bits, and 4 x 70 bits in flops
+     - ``hd_ram_2p``, ``hd_fifo``
+   * - Reader beats, pass entries
+     - 64 x 128 bits, and 4 x 128 bits in flops
+     - ``hd_ram_2p``, ``hd_fifo``
+   * - Reader beats, code bytes
+     - 128 x 128 bits, and 4 x 128 bits in flops
+     - ``hd_ram_2p``, ``hd_fifo``
    * - Steps in flight
-     - 16 x 124 bits
+     - 16 x 166 bits
+     - ``hd_fifo``, in flops
+   * - Blocks in flight
+     - 18 x 12 bits and valid flags
+     - flops
+   * - Precinct descriptors
+     - 2 x 200 bits, and one being set up
+     - ``hd_fifo``, in flops
+   * - Reads in order: bursts, body reads
+     - 64 x 1 bit, 32 x 1 bit
      - ``hd_fifo``, in flops
    * - Band table
      - 72 entries in flops
@@ -610,10 +707,10 @@ hold one set.
 
 A node word holds the value, the lower bound and the known flag of both
 trees, and with ``TRIAL`` also a trial copy and its tag, 66 bits. A
-block-state word holds the block's pass count, zero bit-planes, Lblock, and
-the passes and length sent before and in the current layer, and whether
-the current layer's point came from a fill record. The level
-memories hold 12,219 nodes against the 8,192 of a single node memory,
+block-state word holds the block's pass count, zero bit-planes, Lblock, the
+passes and length sent before and in the current layer, whether the current
+layer's point came from a fill record, and the block's final length. The
+level memories hold 12,219 nodes against the 8,192 of a single node memory,
 because each level is sized for its own worst case.
 
 7. Verification
@@ -710,8 +807,9 @@ The bound checkers assert that the real run produces the tile-part sizes of
 the final dry run and takes every fill record, that every block summary
 loaded at tile start gives a pass count whose entries fit the slot's pass
 table (16 + 8 bytes a pass within ``table_stride``), that the head of the
-read-ahead queue holds while it waits, and that a block step never offers a
-contribution while the engine sends an open, close or clear. ``hd_t2_coder_chk`` asserts
+read-ahead queue holds while it waits, that a block step never offers an
+operation while the engine sends a clear, and that port B never offers a
+beat that the reader of its burst has no room for. ``hd_t2_coder_chk`` asserts
 the handshakes of the coder, that a clear never meets a tree operation in
 flight, and the stuffing rule over the header byte stream outside SOP and
 EPH. The trial operation is driven only through the rate stage's dry run in

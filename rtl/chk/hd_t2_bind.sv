@@ -33,7 +33,7 @@ bind hd_t2 hd_t2_chk u_chk (
     .fill_layer  (alloc.fill_layer),
     .fill_left   (fill_left),
     .fill_overrun(fill_overrun),
-    .step_valid  (u_engine.step_valid),
+    .step_valid  (u_engine.step_contrib_valid),
     .step_turn   (u_engine.step_turn),
     .item_valid  (u_engine.item_valid),
     .item_ready  (u_engine.item_ready),
