@@ -197,6 +197,13 @@ module hd_t2_engine
       .wr_mask('1)
   );
 
+  logic                  ahead_req_valid;
+  logic                  ahead_req_ready;
+  logic [    ADDR_W-1:0] ahead_req_addr;
+  logic [     LEN_W-1:0] ahead_req_bytes;
+  logic                  ahead_req_body;
+  logic                  ahead_req_end;
+
   // Two readers share the port: one for summaries and pass entries, one for
   // code bytes. Port B returns the bursts of the stage in issue order, so
   // each beat goes to the reader of the oldest open burst, and the pass
@@ -348,12 +355,6 @@ module hd_t2_engine
   // which reads nothing.
   localparam int unsigned READS = 2 * BODY_READS;
 
-  logic                  ahead_req_valid;
-  logic                  ahead_req_ready;
-  logic [    ADDR_W-1:0] ahead_req_addr;
-  logic [     LEN_W-1:0] ahead_req_bytes;
-  logic                  ahead_req_body;
-  logic                  ahead_req_end;
   logic                  rq_in_ready;
   logic                  rq_valid;
   logic                  rq_ready;
