@@ -817,8 +817,9 @@ the chained tests.
 
 The testbench prints the packet stage's clocks of every tile, from the job
 handshake to the last packet byte, and their sum over the test. The sums of
-the largest tests, before and after the read-ahead pipeline and with the
-same testbench, are listed below (``make test T=t2``).
+the largest tests on the revision before the stream of walk steps and after
+it, with the same testbench, are listed below (``make test T=t2``; 30%
+output stalls and a read latency of 20 clocks unless the test sets others).
 
 .. list-table::
    :header-rows: 1
@@ -827,32 +828,43 @@ same testbench, are listed below (``make test T=t2``).
      - Clocks before
      - Clocks after
    * - ``t2_full_tile_s13``
-     - 240,891
-     - 93,314
+     - 93,268
+     - 82,127
    * - ``t2_direct_s8``
-     - 296,353
      - 246,114
+     - 165,019
    * - ``t2_position_s9``
-     - 296,583
-     - 222,721
+     - 222,427
+     - 144,370
    * - ``t2_four_comps_direct_s21``
-     - 289,552
      - 230,380
+     - 145,746
    * - ``t2_chain_long_s3``
-     - 265,352
-     - 244,709
+     - 244,776
+     - 191,134
    * - ``t2_four_comps_s20``
-     - 263,081
-     - 209,778
+     - 209,658
+     - 133,702
+   * - ``t2_read_stall_s56``
+     - 105,549
+     - 66,843
+   * - ``t2_budget_s15``
+     - 42,154
+     - 23,273
 
-``t2_full_tile_s13`` holds 4,096 blocks of up to three passes and 544,627
-bytes, with 30% stalls and 20-clock read latency. Its tile, dry run
-included, takes 155,476 clocks against 329,528 before, and its packet stage
-is now bound by the body beats. The other tests hold blocks of up to 40 or
-148 passes, whose marking and header steps take one pass entry a clock. The
-throughput against the tile period has not been measured on the target
-tiles.
-
+The bound checker ``hd_t2_perf_chk`` prints a ``PERF t2`` line a tile, in
+the unit tests and at the top level. It gives the clocks from the job to
+the end of the run, the clock of the last packet byte, the packets, the
+block steps of all walks, the coder operations, the body and header beats
+on the output, the pass entries taken, and every clock charged to one cause
+in this order: ``setup`` (band table, summaries, node clear, layout walks),
+``tail`` (tile-part sizes and the node clear request), ``output`` (a beat
+leaves), ``out_stall`` (a beat waits for ``ready``), ``body_wait`` (a body
+beat is not yet read), ``fetch_wait`` (the block step waits for pass
+entries), ``coder_wait`` (the coder refuses an operation), ``iter_wait`` (no
+step is in the pipeline and the coder is empty) and ``header_wait`` (the
+output waits for the coder's next header bytes). A run bound by the output
+port shows most clocks as ``output``.
 
 8. Synthesis
 ============
