@@ -22,7 +22,6 @@ rtl/packet/hd_t2_iter.sv
 rtl/packet/hd_t2_walk.sv
 rtl/packet/hd_t2_fill.sv
 rtl/packet/hd_t2_parts.sv
-rtl/packet/hd_t2_order.sv
 rtl/packet/hd_t2_ahead.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv
@@ -43,6 +42,7 @@ rtl/rate/hd_rate_ctrl.sv
 rtl/rate/hd_rate.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
+rtl/chk/hd_t2_perf_chk.sv
 rtl/chk/hd_t2_bind.sv
 rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_perf_chk.sv
