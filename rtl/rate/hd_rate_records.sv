@@ -52,18 +52,20 @@ module hd_rate_records
     end
   end
 
-  hd_ram_2p #(
-      .WIDTH(RECORD_BITS),
-      .DEPTH(RECORDS)
+  // The commit sweep writes every record before the offer reads the first,
+  // so one port serves both.
+  hd_ram_1p #(
+      .WIDTH (RECORD_BITS),
+      .DEPTH (RECORDS),
+      .MASKED(1'b0)
   ) u_records (
-      .clk    (clk),
-      .rd_en  (read),
-      .rd_addr(offered[RECORD_W-1:0]),
-      .rd_data(record),
-      .wr_en  (held),
-      .wr_addr(written[RECORD_W-1:0]),
-      .wr_data(held_record),
-      .wr_mask('1)
+      .clk  (clk),
+      .en   (read || held),
+      .we   (held),
+      .addr (held ? written[RECORD_W-1:0] : offered[RECORD_W-1:0]),
+      .wdata(held_record),
+      .wmask('1),
+      .rdata(record)
   );
 
   assign free        = (BLOCK_W + 1)'(RECORDS) - (BLOCK_W + 1)'(written);
