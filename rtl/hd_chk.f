@@ -24,6 +24,7 @@ rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_perf_chk.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
+rtl/chk/hd_t2_fill_chk.sv
 rtl/chk/hd_rate_records_chk.sv
 rtl/chk/hd_cs_chk.sv
 
@@ -42,5 +43,6 @@ rtl/chk/hd_rdhull_bind.sv
 rtl/chk/hd_lane_bind.sv
 rtl/chk/hd_rate_bind.sv
 rtl/chk/hd_t2_bind.sv
+rtl/chk/hd_t2_fill_bind.sv
 rtl/chk/hd_state_bind.sv
 rtl/chk/hd_cs_bind.sv

@@ -54,18 +54,20 @@ module hd_t2_fill
   // Record memory
   // ---------------------------------------------------------------------------
 
-  hd_ram_2p #(
-      .WIDTH($bits(record_t)),
-      .DEPTH(RECORDS)
+  // Records are written only while no run looks them up, so the head is
+  // read in every clock without a write.
+  hd_ram_1p #(
+      .WIDTH ($bits(record_t)),
+      .DEPTH (RECORDS),
+      .MASKED(1'b0)
   ) u_records (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(next[layer][INDEX_W-2:0]),
-      .rd_data(head),
-      .wr_en  (write),
-      .wr_addr(count[INDEX_W-2:0]),
-      .wr_data({rec_layer, rec_block, rec_passes, rec_bytes}),
-      .wr_mask('1)
+      .clk  (clk),
+      .en   (1'b1),
+      .we   (write),
+      .addr (write ? count[INDEX_W-2:0] : next[layer][INDEX_W-2:0]),
+      .wdata({rec_layer, rec_block, rec_passes, rec_bytes}),
+      .wmask('1),
+      .rdata(head)
   );
 
   // The head is one clock behind the pointer, so a lookup must come at

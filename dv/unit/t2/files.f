@@ -43,11 +43,13 @@ rtl/rate/hd_rate_ctrl.sv
 rtl/rate/hd_rate.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
+rtl/chk/hd_t2_fill_chk.sv
 rtl/chk/hd_rate_records_chk.sv
 rtl/chk/hd_t2_bind.sv
 rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_perf_chk.sv
 rtl/chk/hd_rate_bind.sv
+rtl/chk/hd_t2_fill_bind.sv
 rtl/chk/hd_state_bind.sv
 +incdir+dv/model
 dv/model/hd_model_pkg.sv
