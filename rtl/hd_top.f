@@ -47,6 +47,7 @@ rtl/lib/hd_fifo.sv
 rtl/lib/hd_skid.sv
 rtl/lib/hd_ram_1p.sv
 rtl/lib/hd_ram_2p.sv
+rtl/lib/hd_ram_banked.sv
 
 // ----------------------------------------------------------------------------
 // AXI arbiters

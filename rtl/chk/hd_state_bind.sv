@@ -3,6 +3,13 @@
 // Binds the block-state memory assertions
 // =============================================================================
 
+bind hd_ram_banked hd_ram_banked_chk u_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .overflow(overflow),
+    .deferred(deferred)
+);
+
 bind hd_rate_records hd_rate_records_chk u_chk (
     .clk  (clk),
     .rst_n(rst_n),

@@ -65,6 +65,7 @@ module hd_rate_slots
   logic                         prep_reading;
   logic                         prep_have;
   logic           [BLOCK_W-1:0] prep_have_k;
+  logic           [  SLOTS+1:0] crowded;
 
   // Records and slots are read as the source takes an operation, and also
   // for the preparation pass.
@@ -75,49 +76,57 @@ module hd_rate_slots
   // Memories
   // ---------------------------------------------------------------------------
 
-  hd_ram_2p #(
+  // Along a row of a band, a read and the write-back of the block before it
+  // meet different parity banks. Where they meet one bank, across bands or
+  // rows, the write waits in its bank's queue, and the next operation waits
+  // a clock so that the queue drains.
+
+  hd_ram_banked #(
       .WIDTH($bits(hd_rate_block_t)),
       .DEPTH(BLOCKS_MAX)
   ) u_records (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(rec),
       .wr_en  (rec_wr_en),
       .wr_addr(rec_wr_addr),
       .wr_data(rec_wr_data),
-      .wr_mask('1)
+      .crowded(crowded[SLOTS])
   );
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    hd_ram_2p #(
+    hd_ram_banked #(
         .WIDTH($bits(hd_rate_slot_t)),
         .DEPTH(BLOCKS_MAX)
     ) u_slot (
         .clk    (clk),
+        .rst_n  (rst_n),
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
         .rd_data(slot_rd_data[s]),
         .wr_en  (slot_wr_en[s]),
         .wr_addr(slot_wr_addr),
         .wr_data(slot_wr_data[s]),
-        .wr_mask('1)
+        .crowded(crowded[s])
     );
   end
 
   // fill mark of the layer in hand
-  hd_ram_2p #(
+  hd_ram_banked #(
       .WIDTH(FILLED_W),
       .DEPTH(BLOCKS_MAX)
   ) u_filled (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
       .rd_data(filled),
       .wr_en  (filled_wr_en),
       .wr_addr(filled_wr_addr),
       .wr_data(filled_wr_data),
-      .wr_mask('1)
+      .crowded(crowded[SLOTS+1])
   );
 
   // the preparation pass clears every block's mark for the new layer
@@ -137,7 +146,9 @@ module hd_rate_slots
 
   // Every block's upper slot starts a layer empty at its committed end, and
   // its lower slot spans all of its passes.
-  assign prepare_busy   = prep_reading || prep_have;
+  // The source takes no operation while a write queue is crowded, which
+  // costs a clock where two blocks of one parity follow each other.
+  assign prepare_busy   = prep_reading || prep_have || (crowded != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

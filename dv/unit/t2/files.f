@@ -13,6 +13,7 @@ rtl/if/hd_t2_hdr_if.sv
 rtl/lib/hd_fifo.sv
 rtl/lib/hd_ram_1p.sv
 rtl/lib/hd_ram_2p.sv
+rtl/lib/hd_ram_banked.sv
 rtl/packet/hd_t2_fetch.sv
 rtl/packet/hd_t2_level.sv
 rtl/packet/hd_t2_pack.sv
@@ -45,6 +46,7 @@ rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
 rtl/chk/hd_t2_fill_chk.sv
 rtl/chk/hd_rate_records_chk.sv
+rtl/chk/hd_ram_banked_chk.sv
 rtl/chk/hd_t2_bind.sv
 rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_perf_chk.sv
