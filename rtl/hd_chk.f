@@ -27,6 +27,7 @@ rtl/chk/hd_t2_coder_chk.sv
 rtl/chk/hd_t2_fill_chk.sv
 rtl/chk/hd_rate_records_chk.sv
 rtl/chk/hd_ram_banked_chk.sv
+rtl/chk/hd_rate_slots_chk.sv
 rtl/chk/hd_cs_chk.sv
 
 // ----------------------------------------------------------------------------

@@ -17,3 +17,15 @@ bind hd_rate_records hd_rate_records_chk u_chk (
     .read (read),
     .write(held)
 );
+
+bind hd_rate_slots hd_rate_slots_chk #(
+    .STORED_LEN_W(STORED_LEN_W)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .slot_wr_en  (slot_wr_en),
+    .slot_wr_data(slot_wr_data),
+    .rec_wr_en   (rec_wr_en),
+    .rec_wr_data (rec_wr_data)
+);

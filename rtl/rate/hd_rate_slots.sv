@@ -49,6 +49,79 @@ module hd_rate_slots
 
   localparam int unsigned SLOTS = 3;
 
+  // ---------------------------------------------------------------------------
+  // Stored words
+  // ---------------------------------------------------------------------------
+
+  // A block's bytes never pass its code-byte area, at most 31,168 bytes with
+  // 64 x 64 blocks and 50 coded planes, so lengths are stored in 15 bits.
+  localparam int unsigned STORED_LEN_W = 15;
+
+  typedef struct packed {
+    logic [PASS_W-1:0]       passes;
+    logic [STORED_LEN_W-1:0] length;
+    logic [PASS_W-1:0]       segments;
+    logic [WIDTH_W-1:0]      width;
+    logic [PASS_W-1:0]       open_pass;
+    logic [STORED_LEN_W-1:0] open_byte;
+  } slot_store_t;
+
+  typedef struct packed {
+    logic [PASS_W-1:0]       passes;
+    logic [PLANE_W-1:0]      zero_planes;
+    logic [CACHE_W:0]        base;
+    logic [PASS_W-1:0]       sent_passes;
+    logic [STORED_LEN_W-1:0] sent_bytes;
+    logic [4:0]              lblock;
+  } block_store_t;
+
+  // the bound checker asserts that no length bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_store_t narrow_slot(input hd_rate_slot_t slot);
+    slot_store_t stored;
+    stored.passes    = slot.passes;
+    stored.length    = STORED_LEN_W'(slot.length);
+    stored.segments  = slot.segments;
+    stored.width     = slot.width;
+    stored.open_pass = slot.open_pass;
+    stored.open_byte = STORED_LEN_W'(slot.open_byte);
+    return stored;
+  endfunction
+
+  function automatic block_store_t narrow_block(input hd_rate_block_t block);
+    block_store_t stored;
+    stored.passes      = block.passes;
+    stored.zero_planes = block.zero_planes;
+    stored.base        = block.base;
+    stored.sent_passes = block.sent_passes;
+    stored.sent_bytes  = STORED_LEN_W'(block.sent_bytes);
+    stored.lblock      = block.lblock;
+    return stored;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic hd_rate_slot_t widen_slot(input slot_store_t stored);
+    hd_rate_slot_t slot;
+    slot.passes    = stored.passes;
+    slot.length    = LEN_W'(stored.length);
+    slot.segments  = stored.segments;
+    slot.width     = stored.width;
+    slot.open_pass = stored.open_pass;
+    slot.open_byte = LEN_W'(stored.open_byte);
+    return slot;
+  endfunction
+
+  function automatic hd_rate_block_t widen_block(input block_store_t stored);
+    hd_rate_block_t block;
+    block.passes      = stored.passes;
+    block.zero_planes = stored.zero_planes;
+    block.base        = stored.base;
+    block.sent_passes = stored.sent_passes;
+    block.sent_bytes  = LEN_W'(stored.sent_bytes);
+    block.lblock      = stored.lblock;
+    return block;
+  endfunction
+
   logic                         rd_en;
   logic           [BLOCK_W-1:0] rd_addr;
   logic                         rec_wr_en;
@@ -66,6 +139,8 @@ module hd_rate_slots
   logic                         prep_have;
   logic           [BLOCK_W-1:0] prep_have_k;
   logic           [  SLOTS+1:0] crowded;
+  block_store_t                 rec_stored;
+  slot_store_t    [  SLOTS-1:0] slot_stored;
 
   // Records and slots are read as the source takes an operation, and also
   // for the preparation pass.
@@ -82,36 +157,40 @@ module hd_rate_slots
   // a clock so that the queue drains.
 
   hd_ram_banked #(
-      .WIDTH($bits(hd_rate_block_t)),
+      .WIDTH($bits(block_store_t)),
       .DEPTH(BLOCKS_MAX)
   ) u_records (
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_en  (rd_en),
       .rd_addr(rd_addr),
-      .rd_data(rec),
+      .rd_data(rec_stored),
       .wr_en  (rec_wr_en),
       .wr_addr(rec_wr_addr),
-      .wr_data(rec_wr_data),
+      .wr_data(narrow_block(rec_wr_data)),
       .crowded(crowded[SLOTS])
   );
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     hd_ram_banked #(
-        .WIDTH($bits(hd_rate_slot_t)),
+        .WIDTH($bits(slot_store_t)),
         .DEPTH(BLOCKS_MAX)
     ) u_slot (
         .clk    (clk),
         .rst_n  (rst_n),
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
-        .rd_data(slot_rd_data[s]),
+        .rd_data(slot_stored[s]),
         .wr_en  (slot_wr_en[s]),
         .wr_addr(slot_wr_addr),
-        .wr_data(slot_wr_data[s]),
+        .wr_data(narrow_slot(slot_wr_data[s])),
         .crowded(crowded[s])
     );
+
+    assign slot_rd_data[s] = widen_slot(slot_stored[s]);
   end
+
+  assign rec = widen_block(rec_stored);
 
   // fill mark of the layer in hand
   hd_ram_banked #(
@@ -144,11 +223,12 @@ module hd_rate_slots
   // Preparation between layers
   // ---------------------------------------------------------------------------
 
-  // Every block's upper slot starts a layer empty at its committed end, and
-  // its lower slot spans all of its passes.
   // The source takes no operation while a write queue is crowded, which
   // costs a clock where two blocks of one parity follow each other.
   assign prepare_busy   = prep_reading || prep_have || (crowded != '0);
+
+  // Every block's upper slot starts a layer empty at its committed end, and
+  // its lower slot spans all of its passes.
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
