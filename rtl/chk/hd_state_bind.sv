@@ -10,12 +10,16 @@ bind hd_ram_banked hd_ram_banked_chk u_chk (
     .deferred(deferred)
 );
 
-bind hd_rate_records hd_rate_records_chk u_chk (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .read (read),
-    .write(held)
+bind hd_rate_records hd_rate_records_chk #(
+    .STORED_LEN_W(STORED_LEN_W)
+) u_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .flush (flush),
+    .read  (read),
+    .write (held),
+    .record(write),
+    .bytes (bytes)
 );
 
 bind hd_rate_slots hd_rate_slots_chk #(

@@ -15,7 +15,10 @@ module hd_rate_records
     input  logic [        3:0] layer,
     input  logic [BLOCK_W-1:0] block,
     input  logic [ PASS_W-1:0] passes,
+    // the bits above a block's code-byte area are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  LEN_W-1:0] bytes,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [  BLOCK_W:0] free,
     // offer to hd_t2
     input  logic               offer,
@@ -30,7 +33,9 @@ module hd_rate_records
 
   localparam int unsigned RECORDS = BLOCKS_MAX;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
-  localparam int unsigned RECORD_BITS = 4 + BLOCK_W + PASS_W + LEN_W;
+  // byte counts lie within a block's code-byte area, as in the slots
+  localparam int unsigned STORED_LEN_W = 15;
+  localparam int unsigned RECORD_BITS = 4 + BLOCK_W + PASS_W + STORED_LEN_W;
 
   logic                   held;
   logic [RECORD_BITS-1:0] held_record;
@@ -48,7 +53,7 @@ module hd_rate_records
       held_record <= '0;
     end else begin
       held        <= write;
-      held_record <= {layer, block, passes, bytes};
+      held_record <= {layer, block, passes, STORED_LEN_W'(bytes)};
     end
   end
 
@@ -80,9 +85,9 @@ module hd_rate_records
 
   assign fill_valid  = offer && have;
   assign fill_layer  = record[RECORD_BITS-1-:4];
-  assign fill_block  = record[PASS_W+LEN_W+:BLOCK_W];
-  assign fill_passes = record[LEN_W+:PASS_W];
-  assign fill_bytes  = record[LEN_W-1:0];
+  assign fill_block  = record[PASS_W+STORED_LEN_W+:BLOCK_W];
+  assign fill_passes = record[STORED_LEN_W+:PASS_W];
+  assign fill_bytes  = LEN_W'(record[STORED_LEN_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
