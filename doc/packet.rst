@@ -165,7 +165,10 @@ point. For each such block and layer, ``hd_rate`` sends one record on
 datasheet, section 2.1). ``hd_t2_fill`` stores up to 4,096 records a tile
 and takes them only while the allocation buffer is empty, because the
 records of tile n + 1 must not overwrite those that the run of tile n still
-reads. The record memory is cleared when the run ends.
+reads. The record memory is cleared when the run ends. Records are written
+only between runs, and the head is read in every clock without a write, so
+the memory has one port. ``hd_t2_fill_chk`` asserts that no record is
+written from the clock before a run starts until the run ends.
 
 Records arrive layer by layer, so the records of each layer form one queue
 in the memory, with a read pointer a layer. A layer's records must come in
@@ -651,7 +654,7 @@ hold one set.
      - ``hd_ram_2p``
    * - Fill records
      - 4,096 x 48 bits
-     - ``hd_ram_2p``
+     - ``hd_ram_1p``
    * - Codeword segments of one block
      - 256 x 32 bits
      - ``hd_ram_2p``

@@ -398,23 +398,47 @@ wrappers.
      - 4 x 2,048 x 64 bits
      - ``hd_ram_1p``
    * - Block records
-     - 4,096 x 65 bits
-     - ``hd_ram_2p``
+     - 4,096 x 56 bits
+     - ``hd_ram_banked``
    * - Contribution slots
-     - 3 x 4,096 x 77 bits
-     - ``hd_ram_2p``
+     - 3 x 4,096 x 59 bits
+     - ``hd_ram_banked``
    * - Fill marks
      - 4,096 x 5 bits
-     - ``hd_ram_2p``
+     - ``hd_ram_banked``
    * - Pass counts for loading
      - 4,096 x 8 bits
      - ``hd_ram_2p``
    * - Fill records
-     - 4,096 x 48 bits
-     - ``hd_ram_2p``
+     - 4,096 x 39 bits
+     - ``hd_ram_1p``
    * - Coder nodes
      - as in the packet stage datasheet, section 6
      - ``hd_ram_1p``
+
+``hd_ram_banked`` holds the even and the odd block indices in two one-port
+banks of 2,048 words. A read takes its bank in its clock. A write whose bank
+is read, or whose bank still has older writes waiting, goes into that bank's
+queue of two entries and is written in the next clock in which the bank is
+not read. A read of a word that waits in a queue returns the newest queued
+word, and a write in the clock of the read is not seen, as with a two-port
+memory. Along a row of a band the source reads block k + 1 in the clock
+in which it writes block k back, so the two meet different banks. Where
+blocks of one parity follow each other, across bands or rows, a write waits,
+and while any queue holds an entry the source takes no operation
+(``prepare_busy``), so a queue never overflows. This costs one clock for
+each such meeting. The preparation pass reads block k while it writes
+block k - 1, so it never waits. ``hd_ram_banked_chk`` asserts that no write
+finds its queue full.
+
+Lengths and byte counts are stored in 15 bits, because a block's bytes
+never pass its code-byte area, at most 31,168 bytes (encoder specification,
+section 9). ``hd_rate_slots_chk`` and ``hd_rate_records_chk`` assert that
+no stored length loses a bit.
+
+The commit sweep writes every fill record before the offer reads the first,
+so the fill records share one port. ``hd_rate_records_chk`` asserts that
+a read and a write never meet.
 
 5. Build State
 ==============
