@@ -419,17 +419,17 @@ wrappers.
 ``hd_ram_banked`` holds the even and the odd block indices in two one-port
 banks of 2,048 words. A read takes its bank in its clock. A write whose bank
 is read, or whose bank still has older writes waiting, goes into that bank's
-queue of two entries and is written in the next clock in which the bank is
+queue of three entries and is written in the next clock in which the bank is
 not read. A read of a word that waits in a queue returns the newest queued
 word, and a write in the clock of the read is not seen, as with a two-port
 memory. Along a row of a band the source reads block k + 1 in the clock
 in which it writes block k back, so the two meet different banks. Where
 blocks of one parity follow each other, across bands or rows, a write waits,
-and while any queue holds an entry the source takes no operation
-(``prepare_busy``), so a queue never overflows. This costs one clock for
-each such meeting. The preparation pass reads block k while it writes
-block k - 1, so it never waits. ``hd_ram_banked_chk`` asserts that no write
-finds its queue full.
+and while a queue holds two entries the source takes no operation
+(``prepare_busy``), so a queue never overflows. This costs a clock where
+blocks of one parity meet a queue twice before it drains. The preparation
+pass reads block k while it writes block k - 1, so it never waits.
+``hd_ram_banked_chk`` asserts that no write finds its queue full.
 
 Lengths and byte counts are stored in 15 bits, because a block's bytes
 never pass its code-byte area, at most 31,168 bytes (encoder specification,

@@ -48,6 +48,8 @@ module hd_rate_slots
 );
 
   localparam int unsigned SLOTS = 3;
+  // a third queue entry leaves fewer clocks lost to queue stalls
+  localparam int unsigned WRITE_QUEUE = 3;
 
   // ---------------------------------------------------------------------------
   // Stored words
@@ -158,7 +160,8 @@ module hd_rate_slots
 
   hd_ram_banked #(
       .WIDTH($bits(block_store_t)),
-      .DEPTH(BLOCKS_MAX)
+      .DEPTH(BLOCKS_MAX),
+      .QUEUE(WRITE_QUEUE)
   ) u_records (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -174,7 +177,8 @@ module hd_rate_slots
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     hd_ram_banked #(
         .WIDTH($bits(slot_store_t)),
-        .DEPTH(BLOCKS_MAX)
+        .DEPTH(BLOCKS_MAX),
+        .QUEUE(WRITE_QUEUE)
     ) u_slot (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -195,7 +199,8 @@ module hd_rate_slots
   // fill mark of the layer in hand
   hd_ram_banked #(
       .WIDTH(FILLED_W),
-      .DEPTH(BLOCKS_MAX)
+      .DEPTH(BLOCKS_MAX),
+      .QUEUE(WRITE_QUEUE)
   ) u_filled (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -223,8 +228,8 @@ module hd_rate_slots
   // Preparation between layers
   // ---------------------------------------------------------------------------
 
-  // The source takes no operation while a write queue is crowded, which
-  // costs a clock where two blocks of one parity follow each other.
+  // The source takes no operation while a write queue has one entry left,
+  // which costs a clock where blocks of one parity meet it twice.
   assign prepare_busy   = prep_reading || prep_have || (crowded != '0);
 
   // Every block's upper slot starts a layer empty at its committed end, and
