@@ -15,7 +15,10 @@ module hd_rate_records
     input  logic [        3:0] layer,
     input  logic [BLOCK_W-1:0] block,
     input  logic [ PASS_W-1:0] passes,
+    // the bits above a block's code-byte area are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  LEN_W-1:0] bytes,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [  BLOCK_W:0] free,
     // offer to hd_t2
     input  logic               offer,
@@ -30,7 +33,9 @@ module hd_rate_records
 
   localparam int unsigned RECORDS = BLOCKS_MAX;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
-  localparam int unsigned RECORD_BITS = 4 + BLOCK_W + PASS_W + LEN_W;
+  // byte counts lie within a block's code-byte area, as in the slots
+  localparam int unsigned STORED_LEN_W = 15;
+  localparam int unsigned RECORD_BITS = 4 + BLOCK_W + PASS_W + STORED_LEN_W;
 
   logic                   held;
   logic [RECORD_BITS-1:0] held_record;
@@ -48,22 +53,24 @@ module hd_rate_records
       held_record <= '0;
     end else begin
       held        <= write;
-      held_record <= {layer, block, passes, bytes};
+      held_record <= {layer, block, passes, STORED_LEN_W'(bytes)};
     end
   end
 
-  hd_ram_2p #(
-      .WIDTH(RECORD_BITS),
-      .DEPTH(RECORDS)
+  // The commit sweep writes every record before the offer reads the first,
+  // so one port serves both.
+  hd_ram_1p #(
+      .WIDTH (RECORD_BITS),
+      .DEPTH (RECORDS),
+      .MASKED(1'b0)
   ) u_records (
-      .clk    (clk),
-      .rd_en  (read),
-      .rd_addr(offered[RECORD_W-1:0]),
-      .rd_data(record),
-      .wr_en  (held),
-      .wr_addr(written[RECORD_W-1:0]),
-      .wr_data(held_record),
-      .wr_mask('1)
+      .clk  (clk),
+      .en   (read || held),
+      .we   (held),
+      .addr (held ? written[RECORD_W-1:0] : offered[RECORD_W-1:0]),
+      .wdata(held_record),
+      .wmask('1),
+      .rdata(record)
   );
 
   assign free        = (BLOCK_W + 1)'(RECORDS) - (BLOCK_W + 1)'(written);
@@ -78,9 +85,9 @@ module hd_rate_records
 
   assign fill_valid  = offer && have;
   assign fill_layer  = record[RECORD_BITS-1-:4];
-  assign fill_block  = record[PASS_W+LEN_W+:BLOCK_W];
-  assign fill_passes = record[LEN_W+:PASS_W];
-  assign fill_bytes  = record[LEN_W-1:0];
+  assign fill_block  = record[PASS_W+STORED_LEN_W+:BLOCK_W];
+  assign fill_passes = record[STORED_LEN_W+:PASS_W];
+  assign fill_bytes  = LEN_W'(record[STORED_LEN_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
