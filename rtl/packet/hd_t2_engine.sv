@@ -732,11 +732,20 @@ module hd_t2_engine
       body_turn    <= 1'b0;
       packet_first <= 1'b1;
     end else begin
-      if (hdr_mark) begin
+      // A close that adds no byte may come while the coder's last beat is
+      // still refused, because the packer goes on while its output register
+      // is empty. Its empty entry goes first, and the close beat of the next
+      // packet waits behind it with its last flag kept.
+      if (mark_pending) begin
+        if (hq_in_ready) begin
+          mark_pending <= 1'b0;
+        end
+      end else if (hdr.done && !hdr.valid) begin
         mark_pending <= !hq_in_ready;
-      end else if (hdr.valid && hq_in_ready) begin
+      end
+      if (hdr.valid && hdr.ready) begin
         last_pending <= 1'b0;
-      end else if (hdr.done) begin
+      end else if (hdr.done && hdr.valid) begin
         last_pending <= 1'b1;
       end
       if (hq_in_valid && hq_in_ready) begin
@@ -918,6 +927,7 @@ module hd_t2_engine
       endcase
     end
   end
+
 
 
 endmodule
