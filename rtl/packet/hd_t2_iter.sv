@@ -35,22 +35,17 @@ module hd_t2_iter
 
   localparam int unsigned RESOLUTIONS = LEVELS_LIMIT + 1;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     IT_IDLE,
     IT_PRE_RES,
     IT_PRE_NEXT,
     IT_PKT_RES,
     IT_PKT_NEXT,
     IT_NEXT_CR,
-    IT_POS_SCAN,
-    IT_POS_OUTER,
-    IT_POS_ROW,
-    IT_POS_MASK,
-    IT_POS_PICK,
     IT_POS_CHECK,
     IT_POS_PREC,
     IT_POS_INDEX,
-    IT_POS_MOVE,
+    IT_POS_NEXT,
     IT_READY,
     IT_DONE
   } state_e;
@@ -86,18 +81,14 @@ module hd_t2_iter
   // Positions for RPCL, PCRL and CPRL
   // ---------------------------------------------------------------------------
 
-  // Each component and resolution in play starts its precincts at the
-  // multiples of its own step on the reference grid, and at the tile origin
-  // where that is unaligned. The next position is therefore the next
-  // multiple of the smallest step over the pairs in play, with only the
-  // pairs that start a precinct row there for a move along a row, so no
-  // position that starts no precinct is visited. The steps, the origin flags
-  // and the pairs with precincts are registered once at the start.
-  localparam int unsigned PAIRS = COMPS_MAX * RESOLUTIONS;
-  localparam int unsigned PAIR_W = $clog2(PAIRS);
-
   logic [      31:0] pos_x;
   logic [      31:0] pos_y;
+  logic [       4:0] step_x;
+  logic [       4:0] step_y;
+  logic [       4:0] job_step_x;
+  logic [       4:0] job_step_y;
+  logic [      31:0] next_x;
+  logic [      31:0] next_y;
   logic [       2:0] down;
   logic [       3:0] pos_ppx;
   logic [       3:0] pos_ppy;
@@ -107,9 +98,60 @@ module hd_t2_iter
   logic [      31:0] mask_y;
   logic [      31:0] origin_x;
   logic [      31:0] origin_y;
+  logic              start_x;
+  logic              start_y;
   logic [GRID_W-1:0] pos_px;
   logic [GRID_W-1:0] pos_py;
 
+
+  // Smallest precinct step on the reference grid over the tile, reduced as
+  // a tree because a chain over every component and resolution is too slow.
+  localparam int unsigned STEP_LEAVES = 32;
+
+  logic [STEP_LEAVES-1:0][4:0] step_tree_x;
+  logic [STEP_LEAVES-1:0][4:0] step_tree_y;
+
+  always_comb begin
+    step_tree_x = '1;
+    step_tree_y = '1;
+    for (int c = 0; c < int'(COMPS_MAX); c++) begin
+      for (int r = 0; r < int'(RESOLUTIONS); r++) begin
+        if (c < int'(job.ncomp) && r <= int'(job.comp[c].levels)) begin
+          step_tree_x[c*RESOLUTIONS+r] = 5'(job.comp[c].precincts[r][3:0]) +
+                                         5'(job.comp[c].levels) - 5'(r);
+          step_tree_y[c*RESOLUTIONS+r] = 5'(job.comp[c].precincts[r][7:4]) +
+                                         5'(job.comp[c].levels) - 5'(r);
+        end
+      end
+    end
+    for (int width = STEP_LEAVES / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        step_tree_x[i] = (step_tree_x[2*i+1] < step_tree_x[2*i]) ? step_tree_x[2*i+1] :
+                         step_tree_x[2*i];
+        step_tree_y[i] = (step_tree_y[2*i+1] < step_tree_y[2*i]) ? step_tree_y[2*i+1] :
+                         step_tree_y[2*i];
+      end
+    end
+    job_step_x = step_tree_x[0];
+    job_step_y = step_tree_y[0];
+  end
+
+  // The minimum spans every component and resolution, so it is registered
+  // to keep it off the position update path. The job is held for the whole
+  // walk, and the first position step comes clocks after it is loaded.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_x <= '0;
+      step_y <= '0;
+    end else begin
+      step_x <= job_step_x;
+      step_y <= job_step_y;
+    end
+  end
+
+  // After the origin a position moves to the next multiple of the step.
+  assign next_x = ((pos_x >> step_x) + 32'd1) << step_x;
+  assign next_y = ((pos_y >> step_y) + 32'd1) << step_y;
   assign down = job.comp[it_comp].levels - it_res;
   assign pos_ppx = job.comp[it_comp].precincts[it_res][3:0];
   assign pos_ppy = job.comp[it_comp].precincts[it_res][7:4];
@@ -119,116 +161,10 @@ module hd_t2_iter
   assign mask_y = (32'd1 << exp_y) - 32'd1;
   assign origin_x = ((job.tx0 + (32'd1 << down) - 32'd1) >> down) << down;
   assign origin_y = ((job.ty0 + (32'd1 << down) - 32'd1) >> down) << down;
+  assign start_x = ((pos_x & mask_x) == '0) || ((pos_x == job.tx0) && ((origin_x & mask_x) != '0));
+  assign start_y = ((pos_y & mask_y) == '0) || ((pos_y == job.ty0) && ((origin_y & mask_y) != '0));
   assign pos_px = GRID_W'(((pos_x + (32'd1 << down) - 32'd1) >> down) >> pos_ppx);
   assign pos_py = GRID_W'(((pos_y + (32'd1 << down) - 32'd1) >> down) >> pos_ppy);
-
-  // per pair, by index comp * RESOLUTIONS + res
-  logic [PAIRS-1:0]      pair_ok;
-  logic [PAIRS-1:0][4:0] pair_ex;
-  logic [PAIRS-1:0][4:0] pair_ey;
-  logic [PAIRS-1:0]      pair_ox;
-  logic [PAIRS-1:0]      pair_oy;
-  logic [PAIR_W-1:0]     scan;
-  logic [PAIR_W-1:0]     pick;
-  logic                  pick_first;
-  logic [PAIRS-1:0]      at_pos;
-  logic [RES_W-1:0]      outer_res;
-  logic [COMP_W-1:0]     outer_comp;
-
-  // pairs in play: one resolution for RPCL, one component for CPRL, all for
-  // PCRL
-  logic [PAIRS-1:0] play;
-
-  always_comb begin
-    for (int i = 0; i < int'(PAIRS); i++) begin
-      case (job.prog)
-        PROG_RPCL: play[i] = pair_ok[i] && (i % int'(RESOLUTIONS) == int'(outer_res));
-        PROG_CPRL: play[i] = pair_ok[i] && (i / int'(RESOLUTIONS) == int'(outer_comp));
-        default:   play[i] = pair_ok[i];
-      endcase
-    end
-  end
-
-  function automatic logic [5:0] trailing_zeros(input logic [31:0] value);
-    for (int b = 0; b < 32; b++) begin
-      if (value[b]) return 6'(b);
-    end
-    return 6'd32;
-  endfunction
-
-  // smallest step over a set of pairs
-  function automatic logic [4:0] min_step(input logic [PAIRS-1:0] set,
-                                          input logic [PAIRS-1:0][4:0] step);
-    logic [4:0] m;
-    m = 5'd31;
-    for (int i = 0; i < int'(PAIRS); i++) begin
-      if (set[i] && step[i] < m) m = step[i];
-    end
-    return m;
-  endfunction
-
-  logic [      5:0] tz_x;
-  logic [      5:0] tz_y;
-  logic [PAIRS-1:0] row_at;
-  logic [PAIRS-1:0] col_at;
-  logic [PAIRS-1:0] col_origin;
-  logic [      4:0] ex_row;
-  logic [      4:0] ey_play;
-  logic [     31:0] next_x;
-  logic [     31:0] next_y;
-  logic [     31:0] first_x;
-
-  assign tz_x = trailing_zeros(pos_x);
-  assign tz_y = trailing_zeros(pos_y);
-
-  always_comb begin
-    for (int i = 0; i < int'(PAIRS); i++) begin
-      // the pair starts a precinct row at pos_y, a column at pos_x
-      row_at[i]     = play[i] && ((6'(pair_ey[i]) <= tz_y) || (pos_y == job.ty0 && pair_oy[i]));
-      col_at[i]     = (6'(pair_ex[i]) <= tz_x) || (pos_x == job.tx0 && pair_ox[i]);
-      col_origin[i] = row_at[i] && ((6'(pair_ex[i]) <= trailing_zeros(job.tx0)) || pair_ox[i]);
-    end
-  end
-
-  assign ex_row  = min_step(row_at, pair_ex);
-  assign ey_play = min_step(play, pair_ey);
-  assign next_x  = ((pos_x >> ex_row) + 32'd1) << ex_row;
-  assign next_y  = ((pos_y >> ey_play) + 32'd1) << ey_play;
-  // a row starts at the tile's left edge or at the first step after it
-  assign first_x = (col_origin != '0) ? job.tx0 : ((job.tx0 >> ex_row) + 32'd1) << ex_row;
-
-  // the first row of the pairs in play
-  logic [PAIRS-1:0] row_origin;
-  logic [     31:0] first_y;
-
-  always_comb begin
-    for (int i = 0; i < int'(PAIRS); i++) begin
-      row_origin[i] = play[i] && ((6'(pair_ey[i]) <= trailing_zeros(job.ty0)) || pair_oy[i]);
-    end
-  end
-
-  assign first_y = (row_origin != '0) ? job.ty0 : ((job.ty0 >> ey_play) + 32'd1) << ey_play;
-
-  // next pair at this position after the one in hand
-  logic             pick_found;
-  logic [PAIR_W-1:0] pick_next;
-
-  always_comb begin
-    pick_found = 1'b0;
-    pick_next  = '0;
-    for (int i = int'(PAIRS) - 1; i >= 0; i--) begin
-      if (at_pos[i] && (pick_first || PAIR_W'(i) > pick)) begin
-        pick_found = 1'b1;
-        pick_next  = PAIR_W'(i);
-      end
-    end
-  end
-
-  // the outer loop of the order has a next value
-  logic outer_more;
-
-  assign outer_more = (job.prog == PROG_RPCL) ? (outer_res != res_max) :
-                      (job.prog == PROG_CPRL) ? (int'(outer_comp) + 1 < int'(job.ncomp)) : 1'b0;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -247,21 +183,7 @@ module hd_t2_iter
       it_prec  <= '0;
       pos_x    <= '0;
       pos_y    <= '0;
-      pair_ok  <= '0;
-      pair_ex  <= '0;
-      pair_ey  <= '0;
-      pair_ox  <= '0;
-      pair_oy  <= '0;
-      scan     <= '0;
-      pick     <= '0;
-      pick_first <= 1'b0;
-      at_pos   <= '0;
-      outer_res  <= '0;
-      outer_comp <= '0;
     end else if (start_pre || start_pkt) begin
-      scan       <= '0;
-      outer_res  <= '0;
-      outer_comp <= '0;
       pre      <= start_pre;
       single   <= start_pkt && one_layer;
       it_comp  <= '0;
@@ -272,7 +194,7 @@ module hd_t2_iter
       state    <= start_pre ? IT_PRE_RES : IT_PKT_RES;
       if (start_pkt && (one_layer || !DRY) &&
           (job.prog inside {PROG_RPCL, PROG_PCRL, PROG_CPRL})) begin
-        state <= IT_POS_SCAN;
+        state <= IT_POS_CHECK;
       end
     end else begin
       case (state)
@@ -336,7 +258,7 @@ module hd_t2_iter
         IT_PKT_NEXT: begin
           if (positional) begin
             if (single || it_layer + 1'b1 == job.layers) begin
-              state <= IT_POS_PICK;
+              state <= IT_POS_NEXT;
             end else begin
               it_layer <= it_layer + 1'b1;
               state    <= IT_READY;
@@ -391,72 +313,14 @@ module hd_t2_iter
           end
         end
 
-        // steps, origin flags and precincts of every pair, one a clock
-        IT_POS_SCAN: begin
-          pair_ok[scan] <= res_valid;
-          pair_ex[scan] <= exp_x;
-          pair_ey[scan] <= exp_y;
-          pair_ox[scan] <= (origin_x & mask_x) != '0;
-          pair_oy[scan] <= (origin_y & mask_y) != '0;
-          scan          <= scan + 1'b1;
-          if (it_res == RES_W'(RESOLUTIONS - 1)) begin
-            it_res  <= '0;
-            it_comp <= it_comp + 1'b1;
-          end else begin
-            it_res <= it_res + 1'b1;
-          end
-          if (scan == PAIR_W'(PAIRS - 1)) begin
-            state <= IT_POS_OUTER;
-          end
-        end
-
-        // first row of the pairs in play, or the next value of the outer loop
-        IT_POS_OUTER: begin
-          if (play == '0 || first_y >= job.ty1) begin
-            if (outer_more) begin
-              outer_res  <= outer_res + 1'b1;
-              outer_comp <= outer_comp + 1'b1;
-            end else begin
-              state <= IT_DONE;
-            end
-          end else begin
-            pos_y <= first_y;
-            state <= IT_POS_ROW;
-          end
-        end
-
-        // first position of a row
-        IT_POS_ROW: begin
-          pos_x <= first_x;
-          state <= IT_POS_MASK;
-        end
-
-        // the pairs that start a precinct at the position
-        IT_POS_MASK: begin
-          for (int i = 0; i < int'(PAIRS); i++) begin
-            at_pos[i] <= row_at[i] && col_at[i] && (pos_x < job.tx1);
-          end
-          pick_first <= 1'b1;
-          state      <= IT_POS_PICK;
-        end
-
-        // the next of them in the order's inner loop
-        IT_POS_PICK: begin
-          pick_first <= 1'b0;
-          if (pick_found) begin
-            pick    <= pick_next;
-            it_comp <= COMP_W'(int'(pick_next) / int'(RESOLUTIONS));
-            it_res  <= RES_W'(int'(pick_next) % int'(RESOLUTIONS));
-            state   <= IT_POS_CHECK;
-          end else begin
-            state <= IT_POS_MOVE;
-          end
-        end
-
         IT_POS_CHECK: begin
-          it_px <= pos_px;
-          it_py <= pos_py;
-          state <= IT_POS_PREC;
+          if (res_valid && start_x && start_y) begin
+            it_px <= pos_px;
+            it_py <= pos_py;
+            state <= IT_POS_PREC;
+          end else begin
+            state <= IT_POS_NEXT;
+          end
         end
 
         // precinct index: the row product first, then the column
@@ -471,21 +335,75 @@ module hd_t2_iter
           state    <= IT_READY;
         end
 
-        // along the row, then to the next row, then the outer loop
-        IT_POS_MOVE: begin
-          if (next_x < job.tx1) begin
-            pos_x <= next_x;
-            state <= IT_POS_MASK;
-          end else if (next_y < job.ty1) begin
-            pos_y <= next_y;
-            state <= IT_POS_ROW;
-          end else if (outer_more) begin
-            outer_res  <= outer_res + 1'b1;
-            outer_comp <= outer_comp + 1'b1;
-            state      <= IT_POS_OUTER;
-          end else begin
-            state <= IT_DONE;
-          end
+        // RPCL: r, y, x, c; PCRL: y, x, c, r; CPRL: c, y, x, r
+        IT_POS_NEXT: begin
+          state <= IT_POS_CHECK;
+          case (job.prog)
+            PROG_RPCL: begin
+              if (int'(it_comp) + 1 < int'(job.ncomp)) begin
+                it_comp <= it_comp + 1'b1;
+              end else begin
+                it_comp <= '0;
+                if (next_x < job.tx1) begin
+                  pos_x <= next_x;
+                end else begin
+                  pos_x <= job.tx0;
+                  if (next_y < job.ty1) begin
+                    pos_y <= next_y;
+                  end else begin
+                    pos_y <= job.ty0;
+                    if (it_res == res_max) begin
+                      state <= IT_DONE;
+                    end
+                    it_res <= it_res + 1'b1;
+                  end
+                end
+              end
+            end
+            PROG_PCRL: begin
+              if (it_res != res_max) begin
+                it_res <= it_res + 1'b1;
+              end else begin
+                it_res <= '0;
+                if (int'(it_comp) + 1 < int'(job.ncomp)) begin
+                  it_comp <= it_comp + 1'b1;
+                end else begin
+                  it_comp <= '0;
+                  if (next_x < job.tx1) begin
+                    pos_x <= next_x;
+                  end else begin
+                    pos_x <= job.tx0;
+                    if (next_y < job.ty1) begin
+                      pos_y <= next_y;
+                    end else begin
+                      state <= IT_DONE;
+                    end
+                  end
+                end
+              end
+            end
+            default: begin
+              if (it_res != res_max) begin
+                it_res <= it_res + 1'b1;
+              end else begin
+                it_res <= '0;
+                if (next_x < job.tx1) begin
+                  pos_x <= next_x;
+                end else begin
+                  pos_x <= job.tx0;
+                  if (next_y < job.ty1) begin
+                    pos_y <= next_y;
+                  end else begin
+                    pos_y <= job.ty0;
+                    if (int'(it_comp) + 1 == int'(job.ncomp)) begin
+                      state <= IT_DONE;
+                    end
+                    it_comp <= it_comp + 1'b1;
+                  end
+                end
+              end
+            end
+          endcase
         end
 
         default: ;
