@@ -75,20 +75,6 @@ as known issues instead of failures. Each is given with its reason.
        (``make regress``)
      - Each stops at the 120 s CPU limit of its line on a loaded machine.
        Every tile that completed before it matched the model.
-   * - ``perf_small_lossy`` (``make perf``)
-     - Back-to-back 64 x 64 9/7 tiles with sixteen budgeted layers gave no
-       status within 2,000,000 cycles before the rate stage was rebuilt.
-       Not run again.
-   * - ``perf_lossy``, ``perf_cb32`` (``make perf``)
-     - On commit c98c4fb the 9/7 target tiles with sixteen budgeted layers
-       completed no tile: tile 0 stayed in the rate stage for more than
-       4,266,000 clocks (64 x 64 blocks) and 2,816,000 clocks (32 x 32
-       blocks) before the runs were stopped (section 3). One ``perf_lossy``
-       run with this revision's rate stage was seen, not to its end: tile 0
-       entered the rate stage at clock 233,799 and had not left it at clock
-       1,750,019. Like ``cover_directed``, it
-       has sixteen layers, so a fault common to sixteen layers is
-       suspected but not shown. ``perf_cb32`` was not run.
    * - Mutant M21
      - Survives and is believed equivalent (``across`` is read only under a
        set bit of ``down``, which is cleared in the same clock).
@@ -102,23 +88,9 @@ as known issues instead of failures. Each is given with its reason.
        partitions of ``hd_ctrl_check``, none failing and the SIZ comparison
        among them, before it was stopped after 35 minutes.
    * - ``coverage_points`` (``make coverage``)
-     - ``cover_directed`` holds the jobs for the sixteen-layer, budgeted-layer,
-       progression and tile-part bins, and stops at its sixteen-layer tile,
-       so those bins are missed in the CI run. The figures of this revision
-       are in the README.
-   * - ``lossy_accuracy``, ``model_lossy_accuracy``
-     - Tile ``lossy_0`` (three 16-bit components, ICT, steps a quarter LSB at
-       the band gain) misses the 0.2 dB rule by 0.072 dB on component 1
-       (106.196 dB against the double model's 106.467 dB). About 1% of the
-       specified fixed-point indices lie one step from the double
-       quantizer's, where the double model's error is only 0.1 to 0.24
-       square LSB. The encoder matches the model byte for byte.
-   * - ``cover_directed``
-     - Tile ``cover_layers_16.t0`` (20 x 20, one 8-bit component, two
-       levels, 8 x 8 blocks, sixteen layers, no budgets) gives no status
-       within its job limit, after four earlier jobs matched the model. No
-       byte differs; the tile never completes. The stage that stops is not
-       yet found.
+     - ``cover_directed`` now completes every job, sixteen layers
+       included. Whether every bin is hit in the CI run is given in the
+       README with the coverage figures of this revision.
 
 2. Features Not Built
 =====================
@@ -126,33 +98,32 @@ as known issues instead of failures. Each is given with its reason.
 The following parts of the requirements and the architecture are not built
 yet.
 
-* The packet stage at one block a clock for blocks whose pass entries are
-  read. ``hd_t2`` reads block state and pass tables ahead of the block step
-  with up to eight reads in flight, and a step without pass entries takes one
-  clock, but a marking or header step with entries takes one entry a clock
-  and two clocks more. ``t2_full_tile_s13`` takes 93,314 clocks in the
-  packet stage and 155,476 for the whole tile, dry run included
-  (``make test T=t2_full_tile_s13``), against 240,891 and 329,528 before.
-* The rate stage's sweeps at one block a clock across packet boundaries.
-  Every sweep but the commit sweep walks the canonical order from a nest of
-  counters, and the fill steps are bounded (one marking round of fill step 1
-  with an exact check, one cut of one or two trials, at most sixteen
-  whole-pass trials), but a packet still costs its blocks twice (marking and
-  code) and about a dozen clocks, and the commit sweep still walks the
-  job's progression order through ``hd_t2_iter`` so that fill records reach
-  the packet stage's per-layer queues in its order. On ``t2_budget_s15``
-  tile 0 (54 blocks, ``make test T=t2_budget_s15``) the rate stage takes
-  47,058 clocks (33,463 of them in bisection) against 195,956 before.
 * The packet stage's iterator in a fixed number of clocks a packet for the
-  position orders, body gather with several bursts in flight, four segment
-  lengths a clock, and the removal of the per-packet and per-tile
-  overheads that set the period of back-to-back 64 x 64 tiles. Candidates
-  found by reading: the tag-tree node clear of 4,096 addresses after each
-  tile's last body beat (about 3,700 clocks exposed a tile), the geometry
-  set-up of 64 entries at three clocks each, about ten clocks a band at each
-  precinct walk, and a drain after every walk.
-* The area reductions of ``hd_rate`` and ``hd_t2`` (precinct geometry once a
-  tile in a small table, merged header-coder memories).
+  position orders. One that finds the next position from the precinct
+  steps of the pairs in play was built and passed the t2 tests, but its
+  one-clock minimum missed 64 MHz by 19.0 ns at the slow corner
+  (``make synth U=rate``, where the commit sweep instantiates the same
+  iterator), so this revision keeps the iterator that steps by the
+  smallest precinct step. The packet stage now runs its walks as one
+  stream of steps without drains, gathers bodies and pass entries through
+  two readers with deep buffers, takes two pass entries a clock and sends
+  four segment lengths a beat. ``t2_full_tile_s13`` takes 82,222 clocks in
+  the packet stage against 93,268 before (``make test T=t2``, packet
+  datasheet, section 8).
+* The rate stage's sweeps at one block a clock across packet boundaries.
+  The walker sets up the next precinct while a packet is walked and starts
+  the code walk with the packet start, so a packet costs 2 clocks (coded)
+  or 3 (empty) beyond its block and band beats, against about 19 and 14
+  before. A packet is still walked twice (marking, then code), because the
+  header coder needs every inclusion mark before its first code beat, and
+  the commit sweep still walks the job's progression order through
+  ``hd_t2_iter`` at about 7 clocks more a packet, so that fill records
+  reach the packet stage in its order. On ``t2_budget_s15`` tile 0 (54
+  blocks, ``make test T=t2_budget_s15``) the rate stage takes 33,609
+  clocks against 47,058 before. Fill step 1's bound is registered over
+  five steps and adds four clocks a candidate.
+* The area reductions of ``hd_rate`` and ``hd_t2`` to their cell and flop
+  budgets (precinct geometry once a tile in a small table).
 * ``make pnr`` on a whole unit, and the gate-level run from unknown values.
 
 3. Targets Not Met or Not Measured
@@ -161,75 +132,52 @@ yet.
 * MQ busy during block coding on the lossless target tiles with 64 x 64
   blocks is below 75%. ``perf_lossless`` on commit 0a36361, run alone, gave
   69.0% with a tile period of 0.882 cycles a sample, and 74.4% on the older
-  commit 375fdc6 (``make perf``). The stripe-change window load is built
-  (``bpc_width_s12``: 0.869 symbols a clock for blocks four columns wide
-  against 0.851, unchanged at 0.961 for 64 columns), but ``perf_lossless``
-  was not run on it, because its build was killed twice for lack of memory
-  on a loaded machine. With 32 x 32 blocks the figure was 82.4%
-  (``perf_cb32_lossless`` on commit 375fdc6).
-* The 9/7 target tiles with sixteen budgeted layers missed the tile period
-  of 216,269 clocks on commit c98c4fb, with 64 x 64 blocks (``perf_lossy``)
-  and with 32 x 32 blocks (``perf_cb32``), before the rate stage's canonical
-  sweeps and bounded fill steps. Neither was run on this revision. Neither
-  run had completed a tile when it was stopped, ``perf_lossy`` at clock
-  4,500,000 and ``perf_cb32`` at clock 3,000,000. The table below gives the
-  first clock of each stage seen at the ports in the last progress line of
-  those runs. MQ busy and the packet stage clocks of these tiles were not
-  measured, and neither were the rate stage's clocks on a 1,024 x 1,024 tile
-  of 16 x 16 blocks.
+  commit 375fdc6 (``make perf``). It was not run on this revision. With
+  32 x 32 blocks the figure was 82.4% (``perf_cb32_lossless`` on commit
+  375fdc6). On the 9/7 target tiles with sixteen budgeted layers MQ busy
+  was 56.4% with 64 x 64 blocks and 71.5% with 32 x 32 blocks (figures of
+  the next item).
+* The 9/7 target tiles with sixteen budgeted layers complete, match the
+  model and keep every layer within its budget and at or above 97%, on
+  commit cc04a5e, which has the sixteen-layer fix but not this revision's
+  look-ahead rate walk, banked memories or packet-stage changes
+  (``make perf``, tiles 2 to 4). The rate stage sets the tile period. It
+  is 78% to 81% bisection, about 265 clocks a sweep beyond 4.8 clocks a
+  block, so the per-sweep set-up and not the blocks dominate. The figures
+  are below.
 
   .. list-table::
      :header-rows: 1
 
      * - Run
-       - Tile
-       - Front
-       - Coding
-       - Rate
-       - Packet
-     * - ``perf_lossy``
-       - 0
-       - 2,262
-       - 24,171
-       - 233,799
-       - not started
-     * - ``perf_lossy``
-       - 1
-       - 156,432
-       - 181,583
-       - not started
-       - not started
-     * - ``perf_lossy``
-       - 2
-       - 312,518
-       - 337,637
-       - not started
-       - not started
-     * - ``perf_cb32``
-       - 0
-       - 2,250
-       - 13,029
-       - 183,769
-       - not started
-     * - ``perf_cb32``
-       - 1
-       - 155,036
-       - 167,355
-       - not started
-       - not started
-     * - ``perf_cb32``
-       - 2
-       - 307,150
-       - 319,376
-       - not started
-       - not started
+       - Tile period (clocks)
+       - Cycles a sample (target at most 1.1)
+       - Rate stage a tile (target at most 0.9 of the period)
+       - Packet stage a tile
+     * - ``perf_lossy`` (64 x 64 blocks)
+       - 206,216
+       - 1.049
+       - 206,125, missed
+       - 168,219
+     * - ``perf_cb32`` (32 x 32 blocks)
+       - 403,815
+       - 2.054, missed
+       - 405,964, missed
+       - 305,791
+     * - ``perf_small_lossy`` (64 x 64 tiles, reported only)
+       - 166,829
+       - 13.58
+       - 167,170
+       - 85,180
 
+  The rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were
+  not measured.
 * Back-to-back 64 x 64 three-component lossless tiles run at 1.671 cycles
   a sample (20,538 clocks a tile, ``make perf``, ``perf_small``), with MQ
   busy at 39.5%. The packet stage takes 19,094 clocks a tile (1.55 a sample)
   and waits at most about 3,000 clocks between tiles, so it sets the period.
-  The 9/7 twin ``perf_small_lossy`` had completed no tile when it was
-  stopped at 2,000,000 clocks.
+  This was measured before this revision's packet-stage changes and was not
+  run again.
 * The lane synthesizes to 78,690 cells and 9,114 flops against a budget of
   60,000 cells (``make synth`` on commit 375fdc6), the best of two attempts
   (175,000 before the first and 102,431 before the second). The pass
@@ -273,38 +221,46 @@ yet.
   apparent. The RTL matched the model, and the run could not be repeated
   after a latency change altered the stimulus, so the model was not
   examined.
-* The 9/7 lifting and scaling constants are Q24 and the ICT constants Q20
-  (encoder specification, sections 2 and 3.2). ``make widths`` predicts a
-  margin of 0.196 dB at the finest steps over precisions 1 to 16, signed
-  and unsigned, with and without the ICT, at five levels. On the encoder's
-  own indices, the 16-bit ICT tile ``lossy_0`` (steps a quarter LSB at the
-  band gain) misses the 0.2 dB rule by 0.072 dB on component 1
-  (``make test T=lossy_accuracy``): about 1% of its quantized indices lie
-  one step from the double model's, whose error there is only 0.1 to 0.24
-  square LSB. The other five tiles of the test keep margins of 0.124 dB or
-  more.
-* ``hd_dwt`` with the 26-bit constants was not re-timed: ``make synth U=dwt``
-  did not finish on a loaded machine. Before the change it had +2.104 ns of
-  setup slack at the slow corner, and the largest new product is the
-  vertical scaling multiply, 32 x 26 bits in one stage.
-* ``hd_rate`` on this revision computes fill step 1's byte bound in one
-  clock. A synthesis of that form missed 64 MHz by 12.99 ns at the slow
-  corner; a version that registers the bound over five steps met it at
-  +0.565 ns with 228,282 cells and 36,847 flops (``make synth U=rate``),
-  about 8,400 cells more than before the rebuild and far over the 90,000
-  cells and 15,000 flops of the budget. That registered version passed the
-  t2 tests but is not on this revision, because its CI run could not be
-  made in time.
-* SRAM macro area is over budget (``make memories``): 78.37 mm² and 733
-  macros in the default build against 45 mm². A lane holds 2.17 mm² against
-  1.5 mm², most of it the coefficient banks of ``hd_bpc`` (eight banks of
-  128 x 138 bits, 1.70 mm², half of each 256-word macro used). Four full
-  banks met the symbol comparisons but not the bright-pixel bound of
-  ``bpc_bright_s9`` (1,334 clocks a plane against 1,216). ``hd_rate`` holds
-  25.00 mm² against 8 mm², mostly two-port memories of 4,096 words (three
-  contribution slots, slot records, level-0 tag-tree nodes, fill records),
-  and ``hd_t2`` 12.92 mm² against 5 mm² (block state, level-0 nodes, fill
-  records). ``hd_dwt`` holds 3.70 mm² within its 4 mm².
+* The 9/7 coefficient words carry 12 fraction bits, with Q24 lifting and
+  scaling constants and Q20 ICT constants (encoder specification, sections
+  2 to 4). On the encoder's own indices every tile of ``lossy_accuracy``
+  is within the 0.2 dB rule, the 16-bit ICT tile ``lossy_0`` (steps a
+  quarter LSB at the band gain) by the smallest margin, 0.033 dB
+  (``make test T=lossy_accuracy``). That margin rests on a few indices: one
+  Cb coefficient of level 4 HL lies 0.00038 of a step above a threshold,
+  and a path with Q28 lifting constants, or with every term wide, moves it
+  and misses the rule by up to 0.19 dB. On 40 random tiles of the same kind
+  (``scripts/dwt_width.py --tiles 40``) 25 are within the rule with the
+  specified widths, 35 with Q28 lifting, Q24 ICT and a 30-bit reciprocal,
+  and 38 with every term wide, so the rule is not met on every tile of
+  this kind. ``make widths`` gives a margin of 0.198 dB at the finest steps
+  over precisions 1 to 16.
+* ``hd_dwt`` forms every lifting and scaling product by shift-add over the
+  constant's canonical signed digits and meets 64 MHz at the slow corner
+  with +2.452 ns of setup slack, 69,751 cells and 9,349 flops
+  (``make synth U=dwt``). ``hd_quant`` gives +1.834 ns, 63,880 cells and
+  14,967 flops.
+* ``hd_rate`` registers fill step 1's byte bound over five steps. On the
+  rate stage before the one-port block-state banks this met 64 MHz with
+  +0.529 ns of setup slack, 215,504 cells and 34,063 flops
+  (``make synth U=rate``), far over the 90,000 cells and 15,000 flops of
+  the budget. The banks use one-port 2048 x 64 macros, whose read takes
+  about 1.6 ns longer at the slow corner than the two-port macros they
+  replace, and the bank select adds about 0.4 ns.
+* SRAM macro area is over budget (``make memories``): 57.92 mm² and 663
+  macros in the default build against 45 mm², from 78.37 mm² before. The
+  header coder's level memories are now two one-port banks a level with an
+  18-bit node word (48 bits with the trial copy), and the rate stage's
+  contribution slots, block records, fill marks and fill records are
+  one-port banks. ``hd_rate`` holds 10.12 mm² against 8 mm² (its pass
+  cache 1.97 mm² and node memories 2.91 mm² remain), and ``hd_t2`` 7.35 mm²
+  against 5 mm² (block state of 4,096 x 84 bits in two-port macros, 3.17
+  mm², and the new header queue and reader buffers). A lane holds 2.17 mm²
+  against 1.5 mm², most of it the coefficient banks of ``hd_bpc`` (eight
+  banks of 128 x 138 bits, 1.70 mm², half of each 256-word macro used).
+  Four full banks met the symbol comparisons but not the bright-pixel bound
+  of ``bpc_bright_s9`` (1,334 clocks a plane against 1,216) when they were
+  last tried. ``hd_dwt`` holds 3.70 mm² within its 4 mm².
 * The MQ stuffing rule is proved to 12 clocks from reset on this revision
   (``make formal``), and a hand run reached 15 clocks on the coder before
   its pass-length change. The induction invariants need the interval value

@@ -179,33 +179,19 @@ leaves.
 
 All five orders are built. LRCP and RLCP loop over layers, resolutions,
 components and precincts. RPCL, PCRL and CPRL loop over positions on the
-reference grid. A packet is emitted at a position that starts a precinct of
-the component and resolution, by the test of T.800 B.12.1.3, and the layers
-of that precinct follow one another.
+reference grid, starting at the tile origin and stepping to the next
+multiple of the smallest precinct step of the tile. A packet is emitted at a
+position that starts a precinct of the component and resolution, by the
+test of T.800 B.12.1.3, and the layers of that precinct follow one another.
+The smallest step is reduced over every component and resolution as a tree
+and registered at the job start, so it is off the position step. The
+iterator runs ahead of the walk by the descriptor queue of ``hd_t2_walk``.
 
-A component and resolution starts its precincts at the multiples of its own
-step on the reference grid, 2 to the power of its precinct exponent plus its
-levels below the top, and at the tile origin where that is unaligned. When
-the position loop starts, ``hd_t2_iter`` registers the two steps and the two
-origin flags of every component and resolution, and whether it has
-precincts, one pair a clock (24 clocks). The pairs in play are those of the
-outer loop's value: the resolution for RPCL, the component for CPRL, and
-every pair for PCRL. From these the next position takes a fixed number of
-clocks.
-
-* Along a row, the position moves to the next multiple of the smallest step
-  over the pairs in play that start a precinct row at the current row.
-* After the row, it moves to the next multiple of the smallest vertical step
-  over the pairs in play, and the row starts at the tile's left edge where
-  one of its pairs starts a precinct there, or else at the first step after
-  it.
-* At each position the pairs that start a precinct there are found at once,
-  and each is taken in the order's inner loop with a priority pick.
-
-Every position visited therefore starts a precinct, and a packet costs five
-clocks of the iterator (pick, precinct coordinates, two for the precinct
-index, offer), a position change two or three more. The iterator runs ahead
-of the walk by the descriptor queue of ``hd_t2_walk``.
+An iterator that finds the next position from the steps of the pairs in
+play, so that every position visited starts a precinct, was built and
+passed the unit tests, but its one-clock minimum over the pairs missed
+64 MHz by 19 ns at the slow corner (``make synth U=rate``), so this
+revision keeps the stepping iterator.
 
 With ``one_layer`` set at ``start_pkt``, ``hd_t2_iter`` offers only the
 packets of ``walk_layer``, in the order of the job's progression. The rate
@@ -876,40 +862,41 @@ the chained tests.
 
 The testbench prints the packet stage's clocks of every tile, from the job
 handshake to the last packet byte, and their sum over the test. The sums of
-the largest tests on the revision before the stream of walk steps and after
-it, with the same testbench, are listed below (``make test T=t2``; 30%
-output stalls and a read latency of 20 clocks unless the test sets others).
+the largest tests on the revision before the stream of walk steps and on
+this revision, with the same testbench, are listed below (``make test
+T=t2``; 30% output stalls and a read latency of 20 clocks unless the test
+sets others).
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Clocks before
-     - Clocks after
+     - Clocks now
    * - ``t2_full_tile_s13``
      - 93,268
-     - 82,127
+     - 82,222
    * - ``t2_direct_s8``
      - 246,114
-     - 165,019
+     - 127,288
    * - ``t2_position_s9``
      - 222,427
-     - 144,370
+     - 140,515
    * - ``t2_four_comps_direct_s21``
      - 230,380
-     - 145,746
+     - 124,520
    * - ``t2_chain_long_s3``
      - 244,776
-     - 191,134
+     - 187,393
    * - ``t2_four_comps_s20``
      - 209,658
-     - 133,702
+     - 129,749
    * - ``t2_read_stall_s56``
      - 105,549
-     - 66,843
+     - 52,739
    * - ``t2_budget_s15``
      - 42,154
-     - 23,273
+     - 19,320
 
 The bound checker ``hd_t2_perf_chk`` prints a ``PERF t2`` line a tile, in
 the unit tests and at the top level. It gives the clocks from the job to

@@ -31,8 +31,9 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
   routed by ID, and the reader and writer rules that keep a stalled client
   from holding a channel.
 - Pixel fetch with DC level shift, RCT and ICT with Q20 constants; a shared
-  2-D lifting engine for 5/3 and 9/7 (Q24 constants) over up to five levels,
-  rows lifted vertically first.
+  2-D lifting engine for 5/3 and 9/7 (Q24 constants, shift-add products,
+  12 fraction bits in the 9/7 words) over up to five levels, rows lifted
+  vertically first.
 - Deadzone quantizer (reversible and irreversible), ROI flag, and code-block
   layout in DRAM with readiness reports per block row.
 - Code-block scheduler with a 32-entry reorder buffer, a two-entry queue per
@@ -47,22 +48,24 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
   effective budgets, block state and an 8,192-entry pass cache, with every
   sweep in the tile's canonical order, a bounded fill step 1 with one exact
   check and an exact fill step 2 (one cut in one or two trials, at most
-  sixteen whole-pass trials); a pipelined packet header coder taking one code-block
-  contribution a clock; all five progression orders over precincts; SOP and
+  sixteen whole-pass trials), fill step 1's bound registered over five
+  steps and the next precinct set up while a packet is walked; a pipelined
+  packet header coder taking one code-block contribution a clock, with its
+  tag-tree levels in one-port banks and no per-tile node clear; all five progression orders over precincts; SOP and
   EPH; SIZ, COD, COC, QCD, QCC, RGN, SOT, SOD and EOC with tile-header rules
   for later tiles; tile-part split.
 - Abort on AXI error responses and on request, with status entries for every
   tile in flight and resume or flush afterwards.
-- The packet stage reads block state and pass tables ahead, up to eight
-  reads in flight, and the rate stage runs each fill trial over the one
-  packet it changes.
+- The packet stage runs its walks as one stream of steps, gathers bodies
+  and pass entries through two readers with deep buffers, takes two pass
+  entries a clock and sends four segment lengths a beat, and the rate
+  stage runs each fill trial over the one packet it changes.
 - `make memories` lists every RAM by unit with the macros the wrappers
   choose and their area against the budget.
-- Not built yet: sweeps at one block a clock across packet boundaries in
-  the rate stage, the packet stage's fixed-time iterator and one block a
-  clock with pass entries, and the memory and area reductions of the rate
-  and packet stages. `doc/known_issues.rst` lists these and every failing
-  test.
+- Not built yet: one walk a packet in the rate stage's sweeps, the packet
+  stage's fixed-time iterator, and the rest of the memory and area
+  reductions of the lanes and the rate and packet stages.
+  `doc/known_issues.rst` lists these and every failing test.
 
 ## Repository
 
@@ -109,10 +112,12 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 The target-tile figures come from testbench-made 256 x 256 three-component
 12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
 latency, four tiles a run, with the tile period taken over tiles 2 to 4.
-Only one `make perf` case was seen with this revision's rate stage,
-`perf_lossy`, and not to its end. The other rows name the commit each was measured on: 375fdc6 came before the packet stage's
-read-ahead, and both it and c98c4fb came before the rate stage's canonical
-sweeps and bounded fill steps and the coder's stripe preload. The 5/3 tiles
+No `make perf` case was run on this revision, so each row names the commit
+it was measured on. 375fdc6 came before the packet stage's read-ahead, the
+rate stage's canonical sweeps and bounded fill steps and the coder's stripe
+preload. cc04a5e has those and the sixteen-layer fix, but not this
+revision's look-ahead rate walk, one-port memory banks or packet-stage
+stream. The 5/3 tiles
 average 10.9 context-decision pairs a sample and the 9/7 tiles 10.1. The
 rate and packet clocks run from a tile's first pass-table read to its first
 packet-stage read, and from there to its last codestream write response.
@@ -125,17 +130,17 @@ packet-stage read, and from there to its last codestream write response.
 | MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) on commit 375fdc6 | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | no tile completed in 4,500,000 clocks on commit c98c4fb (run stopped), missed; with this revision's rate stage tile 0 was still in the rate stage 1,516,000 clocks after entering it when the run was last seen, missed | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | no tile completed in 3,000,000 clocks on commit c98c4fb (run stopped), missed; not run on this revision | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 1.049 cycles a sample (206,216 clocks) on commit cc04a5e, set by the rate stage at 206,125 clocks a tile (target at most 0.9 of the period, missed) and MQ busy 56.4% | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | 2.054 cycles a sample (403,815 clocks) on commit cc04a5e, missed, set by the rate stage at 405,964 clocks a tile, MQ busy 71.5% | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample on commit 375fdc6, with the packet stage at 19,094 clocks a tile | `make perf` |
-| Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 47,058 (33,463 in bisection), against 195,956 before the canonical sweeps | `make test T=t2_budget_s15` |
+| Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 33,609 (21,502 in bisection), against 47,058 before the look-ahead walk and 195,956 before the canonical sweeps | `make test T=t2_budget_s15` |
 | Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.869 and 0.961 | `make test T=bpc` |
-| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults, the two 9/7 accuracy tests and `cover_directed` (known issues, section 1) | `make test` |
+| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults (known issues, section 1) | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets, with each fill step 1 bound checked against an exact dry run | every `t2_*` test of the CI list passes | `make test` |
-| 9/7 reconstruction against the double-precision model on the encoder's indices (rule: within 0.2 dB) | worst margin -0.072 dB (`lossy_0`, 16-bit ICT, steps a quarter LSB), missed; the other five tiles of the test at 0.124 dB or more | `make test` |
-| 9/7 and ICT constant widths against the 0.2 dB rule, precisions 1 to 16, finest steps | margin 0.196 dB with Q24 lifting and Q20 ICT constants | `make widths` |
-| SRAM macro area, default build (budget 45 mm²) | 78.37 mm² in 733 macros, over budget | `make memories` |
-| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 2.17, 25.00, 12.92 and 3.70 mm², the first three over budget | `make memories` |
+| 9/7 reconstruction against the double-precision model on the encoder's indices (rule: within 0.2 dB) | worst margin 0.033 dB (`lossy_0`, 16-bit ICT, steps a quarter LSB); 25 of 40 random tiles of that kind within the rule by `scripts/dwt_width.py --tiles 40`, missed | `make test` |
+| 9/7 and ICT constant widths against the 0.2 dB rule, precisions 1 to 16, finest steps | margin 0.198 dB with Q24 lifting and Q20 ICT constants and 12 fraction bits in the words | `make widths` |
+| SRAM macro area, default build (budget 45 mm²) | 57.92 mm² in 663 macros, over budget | `make memories` |
+| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 2.17, 10.12, 7.35 and 3.70 mm², the first three over budget | `make memories` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,606 with the stripe preload (commit 498b6ad), over budget; the merged lane was not synthesized | `make synth` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
 | Worst setup slack at 64 MHz, slow corner, before placement | met on commit 375fdc6, 0.32 ns in the worst unit (`hd_rate`) and 5.19 ns between units; the lane 2.95 ns on commit 498b6ad; `hd_dwt`, `hd_rate` and `hd_t2` not re-timed on this revision | `make synth` |
