@@ -190,11 +190,15 @@ yet.
   coders and precinct geometry. Single-unit runs after this revision's
   changes give 219,855 cells for ``hd_rate`` and 207,548 for ``hd_t2``
   (Hoddesdon-J2K Implementation, section 4.6).
-* Every unit meets 64 MHz at the slow corner before placement, and so do
-  the inter-unit paths of the whole encoder, timed from unit timing models
-  (``make synth`` on commit 375fdc6, Hoddesdon-J2K Implementation, section
-  4). The margins of ``hd_rate`` (0.32 ns) and ``hd_t2`` (0.53 ns) hold no
-  placed wires. Hold slack before placement is negative in every unit but
+* Every unit but ``hd_rate`` met 64 MHz at the slow corner before
+  placement when it was last synthesized, and so did the inter-unit paths
+  of the whole encoder, timed from unit timing models (``make synth`` on
+  commit 375fdc6, Hoddesdon-J2K Implementation, section 4). On this
+  revision ``hd_dwt`` (+2.452 ns) and ``hd_quant`` (+1.834 ns) were
+  re-timed, and ``hd_t2`` gave +0.531 ns with the banked header-coder
+  memories before the packet stage's stream of walk steps and its banked
+  fill records, which were not synthesized. The margins hold no placed
+  wires. Hold slack before placement is negative in every unit but
   ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
   after placement.
 * ``.ci/run`` from a clean clone on eight cores took 32.5 minutes of stages
@@ -240,13 +244,17 @@ yet.
   with +2.452 ns of setup slack, 69,751 cells and 9,349 flops
   (``make synth U=dwt``). ``hd_quant`` gives +1.834 ns, 63,880 cells and
   14,967 flops.
-* ``hd_rate`` registers fill step 1's byte bound over five steps. On the
-  rate stage before the one-port block-state banks this met 64 MHz with
-  +0.529 ns of setup slack, 215,504 cells and 34,063 flops
-  (``make synth U=rate``), far over the 90,000 cells and 15,000 flops of
-  the budget. The banks use one-port 2048 x 64 macros, whose read takes
-  about 1.6 ns longer at the slow corner than the two-port macros they
-  replace, and the bank select adds about 0.4 ns.
+* ``hd_rate`` misses 64 MHz at the slow corner by 1.900 ns on this
+  revision (225,792 cells, 36,477 flops, ``make synth U=rate``), on a path
+  from a one-port 2048 x 64 bank of a contribution slot through the bank
+  select into the block records' write queue. Those macros take about
+  1.6 ns longer to read than the two-port macros they replaced, and the
+  bank select adds about 0.4 ns. A register after the bank read, or banks
+  of 1,024-word macros (about 7.3 ns against 9.0 ns, 0.29 mm² more), are
+  the candidate fixes. Fill step 1's byte bound is registered over five
+  steps, and before the one-port banks the unit met 64 MHz with +0.529 ns
+  (215,504 cells and 34,063 flops). Both are far over the 90,000 cells and
+  15,000 flops of the budget.
 * SRAM macro area is over budget (``make memories``): 57.92 mm² and 663
   macros in the default build against 45 mm², from 78.37 mm² before. The
   header coder's level memories are now two one-port banks a level with an

@@ -143,7 +143,7 @@ packet-stage read, and from there to its last codestream write response.
 | SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 2.17, 10.12, 7.35 and 3.70 mm², the first three over budget | `make memories` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,606 with the stripe preload (commit 498b6ad), over budget; the merged lane was not synthesized | `make synth` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | met on commit 375fdc6, 0.32 ns in the worst unit (`hd_rate`) and 5.19 ns between units; the lane 2.95 ns on commit 498b6ad; `hd_dwt`, `hd_rate` and `hd_t2` not re-timed on this revision | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | `hd_rate` misses by 1.900 ns on this revision (one-port slot banks); `hd_dwt` +2.452 ns and `hd_quant` +1.834 ns on this revision; the lane 2.95 ns on commit 498b6ad; 5.19 ns between units on commit 375fdc6 | `make synth` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
