@@ -912,6 +912,29 @@ step is in the pipeline and the coder is empty) and ``header_wait`` (the
 output waits for the coder's next header bytes). A run bound by the output
 port shows most clocks as ``output``.
 
+On the back-to-back 64 x 64 three-component lossless tiles of
+``perf_small`` (``make perf``, 16 tiles, port B read latency 100 clocks),
+measured on commit 89bfd15, which has the position iterator that this
+revision leaves out and not the banked block-state memories, the packet
+stage takes 2,408 clocks a tile (0.196 a sample) from its first
+port B read to its last, against 11,266 (0.917 a sample) on the revision
+before. The ``PERF t2`` lines give 2,398 clocks a tile from the job to the
+end of the run against 11,459, of which 757 are set-up (summaries and
+layout walks), 1,129 output beats (about 1,065 body and 64 header beats),
+436 waits for body beats and 41 for header bytes. The tile period is 19,242
+clocks (1.566 cycles a sample) against 17,846 (1.452). The packet stage is
+idle for most of the period, which the front and coding stages now set (MQ
+busy 41.9% against 45.3%). Each tile's slot is freed about 9,000 clocks
+earlier, so the front stage of a later tile starts earlier and overlaps
+more of the coding of the two tiles before it; whether that contention
+slows the coding stage was not measured.
+
+The set-up of a tile without the node clear is bound by the summary reads,
+16 in flight against the read latency, and the first body beat of a tile
+waits one read latency. A precinct of more blocks than the body reader's
+16 requests holds the marking walk of the next packet until its own body
+has nearly left, because the body steps issue their reads in walk order.
+
 8. Synthesis
 ============
 
@@ -943,4 +966,6 @@ and its node memories 1.71 mm² of macros against 7.98 mm². ``hd_t2_geom``
 takes 29,870 cells. The read-ahead takes 11,340 cells, of which 6,455 are
 its queue of 16 steps in flops, and the block step 1,933.
 ``make synth`` on commit 375fdc6, before the read-ahead, gave 40,833 cells,
-9,165 flops and 6.99 ns of setup slack for ``hd_cs``.
+9,165 flops and 6.99 ns of setup slack for ``hd_cs``. ``hd_t2`` was not
+synthesized again after the stream of walk steps, the two readers and the
+header queue.
