@@ -172,12 +172,11 @@ yet.
 
   The rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were
   not measured.
-* Back-to-back 64 x 64 three-component lossless tiles run at 1.671 cycles
-  a sample (20,538 clocks a tile, ``make perf``, ``perf_small``), with MQ
-  busy at 39.5%. The packet stage takes 19,094 clocks a tile (1.55 a sample)
-  and waits at most about 3,000 clocks between tiles, so it sets the period.
-  This was measured before this revision's packet-stage changes and was not
-  run again.
+* Back-to-back 64 x 64 three-component lossless tiles run at 1.566 cycles
+  a sample (19,242 clocks a tile, ``make perf``, ``perf_small``, on commit
+  89bfd15, which has a packet-stage iterator this revision leaves out),
+  with MQ busy at 41.9%. The packet stage takes 2,408 clocks a tile against
+  11,266 before, so the front and coding stages now set the period.
 * The lane synthesizes to 78,690 cells and 9,114 flops against a budget of
   60,000 cells (``make synth`` on commit 375fdc6), the best of two attempts
   (175,000 before the first and 102,431 before the second). The pass

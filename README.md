@@ -132,7 +132,7 @@ packet-stage read, and from there to its last codestream write response.
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) on commit 375fdc6 | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 1.049 cycles a sample (206,216 clocks) on commit cc04a5e, set by the rate stage at 206,125 clocks a tile (target at most 0.9 of the period, missed) and MQ busy 56.4% | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | 2.054 cycles a sample (403,815 clocks) on commit cc04a5e, missed, set by the rate stage at 405,964 clocks a tile, MQ busy 71.5% | `make perf` |
-| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.671 cycles a sample on commit 375fdc6, with the packet stage at 19,094 clocks a tile | `make perf` |
+| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.566 cycles a sample on commit 89bfd15 (a packet-stage iterator this revision leaves out), with the packet stage at 2,408 clocks a tile; 1.671 on commit 375fdc6 | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 33,609 (21,502 in bisection), against 47,058 before the look-ahead walk and 195,956 before the canonical sweeps | `make test T=t2_budget_s15` |
 | Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.869 and 0.961 | `make test T=bpc` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults (known issues, section 1) | `make test` |
