@@ -112,8 +112,8 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 The target-tile figures come from testbench-made 256 x 256 three-component
 12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
 latency, four tiles a run, with the tile period taken over tiles 2 to 4.
-No `make perf` case was run on this revision, so each row names the commit
-it was measured on. 375fdc6 came before the packet stage's read-ahead, the
+Of the `make perf` cases only `perf_lossy` was run on this revision, so
+every other row names the commit it was measured on. 375fdc6 came before the packet stage's read-ahead, the
 rate stage's canonical sweeps and bounded fill steps and the coder's stripe
 preload. cc04a5e has those and the sixteen-layer fix, but not this
 revision's look-ahead rate walk, one-port memory banks or packet-stage
@@ -130,7 +130,7 @@ packet-stage read, and from there to its last codestream write response.
 | MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) on commit 375fdc6 | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 1.049 cycles a sample (206,216 clocks) on commit cc04a5e, set by the rate stage at 206,125 clocks a tile (target at most 0.9 of the period, missed) and MQ busy 56.4% | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 0.842 cycles a sample (165,488 clocks) on this revision, with the rate stage at 157,204 clocks a tile (0.95 of the period, target at most 0.9, missed), the packet stage at 59,516 and MQ busy 66.5% (target at least 75%, missed) | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | 2.054 cycles a sample (403,815 clocks) on commit cc04a5e, missed, set by the rate stage at 405,964 clocks a tile, MQ busy 71.5% | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.566 cycles a sample on commit 89bfd15 (a packet-stage iterator this revision leaves out), with the packet stage at 2,408 clocks a tile; 1.671 on commit 375fdc6 | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 33,609 (21,502 in bisection), against 47,058 before the look-ahead walk and 195,956 before the canonical sweeps | `make test T=t2_budget_s15` |
