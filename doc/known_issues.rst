@@ -88,9 +88,10 @@ as known issues instead of failures. Each is given with its reason.
        partitions of ``hd_ctrl_check``, none failing and the SIZ comparison
        among them, before it was stopped after 35 minutes.
    * - ``coverage_points`` (``make coverage``)
-     - ``cover_directed`` now completes every job, sixteen layers
-       included. Whether every bin is hit in the CI run is given in the
-       README with the coverage figures of this revision.
+     - 126 of 127 cover point bins are hit in the CI run. The bin of one
+       component with MCT (``components_mct``, one component crossed with
+       the automatic MCT choice) is missed: ``cover_directed`` holds a job
+       for it, but that job does not reach the bin.
 
 2. Features Not Built
 =====================
@@ -208,17 +209,11 @@ yet.
   wires. Hold slack before placement is negative in every unit but
   ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
   after placement.
-* ``.ci/run`` from a clean clone on eight cores took 32.5 minutes of stages
-  and 108 CPU-minutes on this revision (``make ci`` prints each stage): lint,
-  elaboration and proofs 13 CPU-minutes, mutants 27, tests 67 and the
-  coverage report under one, within the 150 CPU-minute limit. Other runs
-  shared the machine. It was not run on two cores.
-* Cover point bins: 113 of 127 are hit in the CI run (``make coverage``).
-  The missed bins are the three ROI bins, the sixteen-layer and
-  budgeted-layer crosses, five crosses of progression and tile-part split,
-  one component with MCT and 1-bit signed samples. ``cover_directed``
-  holds a job for each, but it stops at its sixteen-layer tile, and the
-  bins of the jobs it completed before the stop were not counted either.
+* ``.ci/run`` from a clean clone on eight cores took 48.5 minutes of stages
+  and 114 CPU-minutes on this revision (``make ci`` prints each stage), with
+  other runs on the machine: lint, elaboration and proofs 14 CPU-minutes,
+  mutants 31, tests 68 and the coverage report under one, within the 150
+  CPU-minute limit. It was not run on two cores.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.

@@ -147,10 +147,10 @@ packet-stage read, and from there to its last codestream write response.
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
-| Line and branch coverage of the RTL, whole CI test list (target 90%) | 99.2% of lines, 98.1% of branches | `make coverage` |
-| Test plan cover points, whole CI test list | 113 of 127 bins, missed | `make coverage` |
-| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 32.5 minutes of stages and 108 CPU-minutes (lint, elaboration and proofs 13, mutants 27, tests 67), with other runs on the machine | `.ci/run` |
-| Mutants | 26 of 30 killed, 2 waived, 2 survivors (M21 and M38, eqy stopped before a result) listed as known issues | `make mutants` |
+| Line and branch coverage of the RTL, whole CI test list (target 90%) | 98.8% of lines, 98.0% of branches | `make coverage` |
+| Test plan cover points, whole CI test list | 126 of 127 bins, missed (one component with the automatic MCT choice) | `make coverage` |
+| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 48.5 minutes of stages and 114 CPU-minutes (lint, elaboration and proofs 14, mutants 31, tests 68), with other runs on the machine | `.ci/run` |
+| Mutants | 26 of 30 killed, 2 waived, 2 survivors (M21 and M38, eqy stopped before a result) listed as known issues; M17 left the table when its line was rewritten and M40 was drawn in its place | `make mutants` |
 
 ## Known issues
 
