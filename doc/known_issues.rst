@@ -66,10 +66,16 @@ as known issues instead of failures. Each is given with its reason.
        so the 9/7 check has no decoder result, and the test fails there.
    * - ``constrained_s26`` (``make regress``)
      - Image ``c26_0``, whose component 2 has blocks one or two coefficients
-       wide, now passes with the scheduler's fix. The next image, ``c26_1``
-       (5/3 with RCT, 9-bit unsigned, six tiles, styles 0x2E, 0x13 and
-       0x00), is refused by both ffmpeg and OpenJPEG. Its cause has not
-       been examined.
+       wide, passes with the scheduler's fix. The next image, ``c26_1``
+       (5/3 with RCT, 9-bit unsigned, six tiles at an unaligned origin,
+       levels 4, 1 and 4, CPRL), is refused by both decoders, by faults of
+       theirs already listed: ffmpeg misreads CPRL headers at an unaligned
+       tile origin, and OpenJPEG refuses MCT over components with different
+       level counts. A packet walk written from T.800 B.9, B.10 and B.12,
+       without the model, read all 882 headers and ended every tile-part
+       exactly. The testbench that decodes an LRCP copy with ffmpeg and an
+       MCT-cleared copy with OpenJPEG, where it passes, is not on this
+       revision.
    * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``,
        ``s16``, ``s18`` to ``s24``, ``small_constrained_s3`` to ``s5``
        (``make regress``)
@@ -282,6 +288,12 @@ yet.
 The weaknesses below were found by reading, probing or testing, and are not
 fixed.
 
+* On a revision before the sixteen-layer fix, with a testbench that is not
+  on this revision, the constrained seeds s9, s11 and s22 failed the 0.2 dB
+  rule on images of 57 to 200 samples whose double-model error is below
+  4 square LSB, where one sample one step off moves the PSNR by up to 1 dB
+  (for example ``c9_0`` component 0, 67.756 dB against 66.617 dB). Their
+  codestreams matched the model.
 * ``hd_bpc`` still loses clocks where a lane holds a block and takes no
   pair: the block fill (at least 1,024 clocks for a 64 x 64 block), the
   summary scan (256 clocks), the plane-start load, and for blocks one group
