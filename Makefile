@@ -135,28 +135,27 @@ formal-%:
 # Up to four mutants at once, fewer on a machine with fewer cores
 MUTANT_JOBS ?= $(shell n=$(JOBS); [ $$n -gt 4 ] && n=4; echo $$n)
 
-mutants:
+# The equivalence proofs run first, so a row reported as equivalent always
+# has a passing proof in the same run.
+mutants: equiv
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(COVERAGE),--coverage)
 
-# -----------------------------------------------------------------------------
-# Equivalence proofs of surviving mutants (outside CI)
-# -----------------------------------------------------------------------------
-
-# Each mutant named in EQUIV has dv/formal/<id>.eqy. The unchanged and the
-# mutated rtl folders are copied side by side, and eqy must prove every
-# partition. M21 has a configuration too, but its proof has not finished.
-EQUIV := M38
+# Each mutant named in EQUIV has dv/formal/<id>.sby, a miter of the unchanged
+# unit and its mutated copy. The proof fails on a failed, undecided or
+# errored task.
+EQUIV := M21 M38
 
 .PHONY: equiv
 equiv: $(addprefix equiv-,$(EQUIV))
 
 equiv-%:
 	@mkdir -p $(BUILD)/equiv
-	@echo "eqy: $*"
+	@echo "sby: $*"
 	@python3 scripts/mutants.py copy --only $* --dest $(BUILD)/equiv
-	@cd $(BUILD)/equiv/$* && eqy -f -j $(JOBS) -d work $(CURDIR)/dv/formal/$*.eqy > eqy.log 2>&1 \
-	  || { tail -20 eqy.log; exit 1; }
-	@grep -E "DONE \(PASS" $(BUILD)/equiv/$*/eqy.log
+	@rm -rf $(BUILD)/equiv/$*/formal && cp -r dv/formal $(BUILD)/equiv/$*/formal
+	@cd $(BUILD)/equiv/$* && sby -f formal/$*.sby --prefix proof > sby.log 2>&1 \
+	  || { tail -20 sby.log; exit 1; }
+	@grep -E "DONE \(PASS" $(BUILD)/equiv/$*/sby.log
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout (outside CI)

@@ -347,7 +347,8 @@ def run(only, jobs):
 
 
 def copy_rtl(only, dest):
-    # An unchanged rtl folder under gold and a mutated one under gate, for eqy
+    # An unchanged rtl folder under gold and a mutated one under gate, for the
+    # equivalence proofs
     rows = [r for r in read_table() if r["id"] in only]
     if len(rows) != len(only):
         print("unknown mutant in %s" % ",".join(only))
@@ -359,6 +360,17 @@ def copy_rtl(only, dest):
         if not apply(row, dest / row["id"] / "gate"):
             print("%s: line gone" % row["id"])
             return 1
+
+        # The mutated module gets the suffix _gate, so that a miter can hold
+        # both copies beside the unchanged modules of the gold side.
+        target = dest / row["id"] / "gate" / row["file"]
+        name = pathlib.Path(row["file"]).stem
+        text, count = re.subn(r"^module %s\b" % name, "module %s_gate" % name, target.read_text(),
+                              flags=re.MULTILINE)
+        if count != 1:
+            print("%s: module %s not found" % (row["id"], name))
+            return 1
+        target.write_text(text)
     return 0
 
 
