@@ -365,9 +365,10 @@ ones, ``cur <= '1;``, and the row keeps its name and its kind (data). The
 new walk has no second clear before the code and body walks, so the fault is
 no longer masked. It ran against the whole t2 folder, where 70 of the 71
 tests failed, and its test is now ``t2_chain_s1`` (packet 0, byte 6 reads
-0x80 where the model expects 0xa0), which passes on the design. Note that the old text occurs twice in
-``hd_t2_walk``, so the run finds M30 by its line number alone, and a move of
-that line reports ``line gone`` until the number is updated.
+0x80 where the model expects 0xa0), which passes on the design. Note that
+the text of the mutated line occurs twice in ``hd_t2_walk``, so the run
+finds M30 by its line number alone, and a move of that line reports ``line
+gone`` until the number is updated.
 
 M21 and M38 are proved equivalent with SymbiYosys. ``scripts/mutants.py
 copy`` places the unchanged rtl folder under ``gold`` and the mutated one
