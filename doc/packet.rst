@@ -702,8 +702,9 @@ with a 32-beat queue in flops.
 6. Memories
 ===========
 
-The memories of the real run are listed below. ``hd_rate`` holds its own
-node memories and block records (rate stage datasheet).
+The memories of the real run are listed below with the macros that
+``make memories`` chooses for them. ``hd_rate`` holds its own node memories
+and block records (rate stage datasheet).
 
 .. list-table::
    :header-rows: 1
@@ -711,50 +712,84 @@ node memories and block records (rate stage datasheet).
    * - Memory
      - Size
      - Wrapper
-   * - Tag-tree nodes
-     - 13 level memories, 12,219 x 24 bits in all (section 3.1)
-     - ``hd_ram_2p``
+     - Macros
    * - Block state
-     - 4,096 x 108 bits
-     - ``hd_ram_2p``
-   * - Fill records
-     - 4,096 x 48 bits
+     - Two banks of 2,048 x 80 bits
+     - ``hd_ram_banked``
+     - 2 x (1P 2048x64 + 2 x 1P 1024x16)
+   * - Tag-tree nodes
+     - 26 banks, 10,356 x 18 bits in all (section 3.1)
      - ``hd_ram_1p``
+     - 44, levels 8 to 12 in flops
+   * - Fill records
+     - 4,096 x 39 bits
+     - ``hd_ram_1p``
+     - 2 x 1P 4096x16 + 1P 4096x8
    * - Codeword segments of one block, four a word
-     - 128 x 108 bits
-     - ``hd_ram_2p``
+     - 64 x 108 bits
+     - ``hd_ram_1p``
+     - 2 x 1P 64x64
    * - Header queue
      - 64 x 70 bits, and 4 x 70 bits in flops
      - ``hd_ram_2p``, ``hd_fifo``
+     - 2 x 2P 64x22 + 2P 64x32
    * - Reader beats, pass entries
      - 64 x 128 bits, and 4 x 128 bits in flops
      - ``hd_ram_2p``, ``hd_fifo``
+     - 4 x 2P 64x32
    * - Reader beats, code bytes
      - 128 x 128 bits, and 4 x 128 bits in flops
      - ``hd_ram_2p``, ``hd_fifo``
+     - 4 x 2P 256x32
    * - Steps in flight
      - 16 x 166 bits
-     - ``hd_fifo``, in flops
+     - ``hd_fifo``
+     - flops
    * - Blocks in flight
      - 18 x 12 bits and valid flags
+     - none
      - flops
    * - Precinct descriptors
      - 2 x 200 bits, and one being set up
-     - ``hd_fifo``, in flops
+     - ``hd_fifo``
+     - flops
    * - Reads in order: bursts, body reads
      - 64 x 1 bit, 32 x 1 bit
-     - ``hd_fifo``, in flops
+     - ``hd_fifo``
+     - flops
    * - Band table
-     - 72 entries in flops
+     - 72 entries
      - none
+     - flops
 
-A node word holds the value, the lower bound and the known flag of both
-trees, and with ``TRIAL`` also a trial copy and its tag, 66 bits. A
-block-state word holds the block's pass count, zero bit-planes, Lblock, the
-passes and length sent before and in the current layer, whether the current
-layer's point came from a fill record, and the block's final length. The
-level memories hold 12,219 nodes against the 8,192 of a single node memory,
-because each level is sized for its own worst case.
+The 66 macros take 4.50 mm² against the unit's budget of 5 mm²
+(``make memories`` on the default build), of which the block state takes
+1.30 mm², the tree levels 1.71 mm² and the fill records 0.66 mm².
+
+A block's bytes never pass its code-byte area, at most 31,168 bytes
+(encoder specification, section 9), so the block state and the fill records
+keep lengths and byte counts in 15 bits, and Lblock, which never exceeds the
+bit length of a segment, in 4. The block-state word holds the block's pass
+count, zero bit-planes, Lblock, the passes and length sent before and in
+the current layer, whether the current layer's point came from a fill
+record, and the block's final length, 80 bits in all. The bound checkers
+assert that every summary length and every fill record's byte count fits.
+
+The block state is two one-port banks by block parity. A step reads its
+block when it enters the read stage, and the block step writes the state
+of an earlier step. A write whose bank is read in the same clock waits in a
+two-entry queue of that bank, and a read of a waiting word takes it from
+the queue. While a queue holds a write, the read stage takes no block step,
+so the write drains in the next clock. The t2 tests' packet-stage clocks
+changed by less than 0.1% in sum (``make test T=t2``).
+
+The codeword segments of a block are written while its pass entries arrive
+and read only while its contribution is sent, so their memory has one
+port. A block has at most 148 passes, which fill 37 words.
+
+A node word holds the value, the lower bound and the known flag of the
+inclusion tree and the value and the known flag of the zero bit-plane
+tree, and with ``TRIAL`` also a trial copy and its tag, 48 bits.
 
 7. Verification
 ===============

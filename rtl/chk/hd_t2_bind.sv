@@ -40,6 +40,7 @@ bind hd_t2 hd_t2_chk u_chk (
     .item        (u_engine.item),
     .load_valid  (u_engine.summary_valid),
     .load_passes (u_engine.summary.passes),
+    .load_length (u_engine.summary.length),
     .table_stride(u_engine.layout_q.table_stride)
 );
 

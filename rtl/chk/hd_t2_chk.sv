@@ -43,6 +43,7 @@ module hd_t2_chk
     input hd_t2_entry_t                       item,
     input logic                               load_valid,
     input logic        [    PASS_W-1:0]       load_passes,
+    input logic        [           31:0]       load_length,
     input logic        [          23:0]       table_stride
 );
 
@@ -80,6 +81,11 @@ module hd_t2_chk
   // disagree on its truncation points.
   a_table_room :
   assert property (load_valid |-> (24'(load_passes) << 3) + 24'd16 <= table_stride);
+
+  // The block state keeps lengths in 15 bits, which holds the largest
+  // code-byte area.
+  a_length_stored :
+  assert property (load_valid |-> (load_length >> STATE_LEN_W) == '0);
 
   // Real tile-parts have exactly the sizes of the dry run.
   a_dry_sizes :

@@ -9,5 +9,6 @@ bind hd_t2_fill hd_t2_fill_chk u_chk (
     .flush (flush),
     .rewind(rewind),
     .clear (clear),
-    .write (write)
+    .write (write),
+    .bytes (rec_bytes)
 );

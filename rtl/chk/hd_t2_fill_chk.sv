@@ -3,13 +3,17 @@
 // Assertions on the packet stage's fill record memory
 // =============================================================================
 
-module hd_t2_fill_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic flush,
-    input logic rewind,
-    input logic clear,
-    input logic write
+module hd_t2_fill_chk
+  import hd_pkg::*;
+  import hd_t2_pkg::STATE_LEN_W;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             flush,
+    input logic             rewind,
+    input logic             clear,
+    input logic             write,
+    input logic [LEN_W-1:0] bytes
 );
 
   logic run;
@@ -35,5 +39,9 @@ module hd_t2_fill_chk (
   assert property (!(write && (run || rewind)));
   a_rewind_after_write :
   assert property (rewind |-> !$past(write));
+
+  // a record's byte count fits its stored field
+  a_bytes_stored :
+  assert property (write |-> (bytes >> STATE_LEN_W) == '0);
 
 endmodule

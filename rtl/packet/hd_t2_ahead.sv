@@ -25,6 +25,7 @@ module hd_t2_ahead
     output logic                                blk_rd_en,
     output logic                [  BLOCK_W-1:0] blk_rd_addr,
     input  hd_t2_state_t                        blk_rd_data,
+    input  logic                                blk_crowded,
     // fill records of the marking walks
     output logic                [          3:0] fill_layer,
     output logic                [  BLOCK_W-1:0] fill_block,
@@ -122,7 +123,7 @@ module hd_t2_ahead
 
   assign s1_mark     = s1.step.kind == WK_BLOCK && s1.step.walk == WM_MARK;
   assign s1_go       = s1_valid && (!s2_valid || s2_go) && !(s1_mark && fill_quiet);
-  assign step_ready  = (!s1_valid || s1_go) && !(step.kind == WK_BLOCK && hazard);
+  assign step_ready  = (!s1_valid || s1_go) && !(step.kind == WK_BLOCK && (hazard || blk_crowded));
   assign accept      = step_valid && step_ready;
   assign f_push      = accept && writer_in;
   assign blk_rd_en   = accept && step.kind == WK_BLOCK;

@@ -183,9 +183,10 @@ module hd_t2_block
 
   // Closed segments gather four at a time and go to the memory as one word.
   // A contribution's last segments stay in the gathering register, so a
-  // contribution of up to four segments never reads the memory.
+  // contribution of up to four segments never reads the memory. A block has
+  // at most 148 passes, which fill 37 words.
   localparam int unsigned SEG_FIELD = LEN_W + 3;
-  localparam int unsigned WORDS_W = PASS_W - 1;
+  localparam int unsigned WORDS_W = 6;
 
   typedef logic [SEG_FIELD-1:0] seg_t;
 
@@ -219,19 +220,20 @@ module hd_t2_block
 
   assign word_write = joined_n >= 3'd4;
 
-  hd_ram_2p #(
+  // Words are written only while pass entries arrive and read only while
+  // the contribution is sent, so one port is enough.
+  hd_ram_1p #(
       .WIDTH (4 * SEG_FIELD),
       .DEPTH (1 << WORDS_W),
       .MASKED(1'b0)
   ) u_segments (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(emit_word),
-      .rd_data(word_rd),
-      .wr_en  (word_write),
-      .wr_addr(words),
-      .wr_data(joined[3:0]),
-      .wr_mask('1)
+      .clk  (clk),
+      .en   (word_write || state == ST_SEG_EMIT),
+      .we   (word_write),
+      .addr (word_write ? words : emit_word),
+      .wdata(joined[3:0]),
+      .wmask('1),
+      .rdata(word_rd)
   );
 
   // ---------------------------------------------------------------------------

@@ -176,26 +176,34 @@ module hd_t2_engine
 
   assign hdr_idle = hdr.idle;
 
-  logic                       blk_rd_en;
-  logic         [BLOCK_W-1:0] blk_rd_addr;
-  hd_t2_state_t               blk_rd_data;
-  logic                       blk_wr_en;
-  logic         [BLOCK_W-1:0] blk_wr_addr;
-  hd_t2_state_t               blk_wr_data;
+  logic                        blk_rd_en;
+  logic         [ BLOCK_W-1:0] blk_rd_addr;
+  hd_t2_state_t                blk_rd_data;
+  hd_t2_stored_t               blk_stored;
+  logic                        blk_wr_en;
+  logic         [ BLOCK_W-1:0] blk_wr_addr;
+  hd_t2_state_t                blk_wr_data;
+  logic                        blk_crowded;
 
-  hd_ram_2p #(
-      .WIDTH($bits(hd_t2_state_t)),
-      .DEPTH(BLOCKS_MAX)
+  // Steps of consecutive blocks meet different parity banks. Where the
+  // block step writes the bank that a step reads, the write waits a clock.
+  hd_ram_banked #(
+      .WIDTH($bits(hd_t2_stored_t)),
+      .DEPTH(BLOCKS_MAX),
+      .QUEUE(2)
   ) u_blocks (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_en  (blk_rd_en),
       .rd_addr(blk_rd_addr),
-      .rd_data(blk_rd_data),
+      .rd_data(blk_stored),
       .wr_en  (blk_wr_en),
       .wr_addr(blk_wr_addr),
-      .wr_data(blk_wr_data),
-      .wr_mask('1)
+      .wr_data(state_narrow(blk_wr_data)),
+      .crowded(blk_crowded)
   );
+
+  assign blk_rd_data = state_widen(blk_stored);
 
   logic                  ahead_req_valid;
   logic                  ahead_req_ready;
@@ -451,6 +459,7 @@ module hd_t2_engine
       .blk_rd_en   (blk_rd_en),
       .blk_rd_addr (blk_rd_addr),
       .blk_rd_data (blk_rd_data),
+      .blk_crowded (blk_crowded),
       .fill_layer  (fill_layer),
       .fill_block  (fill_block),
       .fill_take   (fill_take),

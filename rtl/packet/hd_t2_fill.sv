@@ -5,6 +5,7 @@
 
 module hd_t2_fill
   import hd_pkg::*;
+  import hd_t2_pkg::STATE_LEN_W;
 (
     input  logic               clk,
     input  logic               rst_n,
@@ -17,7 +18,10 @@ module hd_t2_fill
     input  logic [        3:0] rec_layer,
     input  logic [BLOCK_W-1:0] rec_block,
     input  logic [ PASS_W-1:0] rec_passes,
+    // a byte count has at most 15 bits, which the bound checker asserts
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [  LEN_W-1:0] rec_bytes,
+    /* verilator lint_on UNUSEDSIGNAL */
     // lookup by the marking walk
     input  logic               rewind,
     input  logic [        3:0] layer,
@@ -37,7 +41,7 @@ module hd_t2_fill
     logic [3:0]         layer;
     logic [BLOCK_W-1:0] block;
     logic [PASS_W-1:0]  passes;
-    logic [LEN_W-1:0]   bytes;
+    logic [STATE_LEN_W-1:0] bytes;
   } record_t;
 
   logic    [   INDEX_W-1:0]              count;
@@ -65,7 +69,7 @@ module hd_t2_fill
       .en   (1'b1),
       .we   (write),
       .addr (write ? count[INDEX_W-2:0] : next[layer][INDEX_W-2:0]),
-      .wdata({rec_layer, rec_block, rec_passes, rec_bytes}),
+      .wdata({rec_layer, rec_block, rec_passes, STATE_LEN_W'(rec_bytes)}),
       .wmask('1),
       .rdata(head)
   );
@@ -82,7 +86,7 @@ module hd_t2_fill
 
   assign hit    = head_valid && (head.layer == layer) && (head.block == block);
   assign passes = head.passes;
-  assign bytes  = head.bytes;
+  assign bytes  = LEN_W'(head.bytes);
 
   // ---------------------------------------------------------------------------
   // Layer queues

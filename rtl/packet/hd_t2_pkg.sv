@@ -211,6 +211,55 @@ package hd_t2_pkg;
     hd_blk_state_t    s;
   } hd_t2_state_t;
 
+  // A block's bytes never pass its code-byte area, at most 31,168 bytes, so
+  // the stored lengths keep 15 bits and Lblock, which is at most the bit
+  // length of a segment, keeps 4. This word fills a 64-bit and a 16-bit
+  // macro column.
+  localparam int unsigned STATE_LEN_W = 15;
+  localparam int unsigned STATE_LBLOCK_W = 4;
+
+  typedef struct packed {
+    logic [STATE_LEN_W-1:0]    final_length;
+    logic [PASS_W-1:0]         passes;
+    logic [PLANE_W-1:0]        zero_planes;
+    logic [STATE_LBLOCK_W-1:0] lblock;
+    logic [PASS_W-1:0]         done_passes;
+    logic [PASS_W-1:0]         new_passes;
+    logic [STATE_LEN_W-1:0]    done_length;
+    logic [STATE_LEN_W-1:0]    new_length;
+    logic                      filled;
+  } hd_t2_stored_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hd_t2_stored_t state_narrow(input hd_t2_state_t state);
+    hd_t2_stored_t stored;
+    stored.final_length = STATE_LEN_W'(state.final_length);
+    stored.passes       = state.s.passes;
+    stored.zero_planes  = state.s.zero_planes;
+    stored.lblock       = STATE_LBLOCK_W'(state.s.lblock);
+    stored.done_passes  = state.s.done_passes;
+    stored.new_passes   = state.s.new_passes;
+    stored.done_length  = STATE_LEN_W'(state.s.done_length);
+    stored.new_length   = STATE_LEN_W'(state.s.new_length);
+    stored.filled       = state.s.filled;
+    return stored;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic hd_t2_state_t state_widen(input hd_t2_stored_t stored);
+    hd_t2_state_t state;
+    state.final_length  = LEN_W'(stored.final_length);
+    state.s.passes      = stored.passes;
+    state.s.zero_planes = stored.zero_planes;
+    state.s.lblock      = 5'(stored.lblock);
+    state.s.done_passes = stored.done_passes;
+    state.s.new_passes  = stored.new_passes;
+    state.s.done_length = LEN_W'(stored.done_length);
+    state.s.new_length  = LEN_W'(stored.new_length);
+    state.s.filled      = stored.filled;
+    return state;
+  endfunction
+
   // One walk step. A band step carries width, height and leaf base in x, y
   // and block.
   typedef struct packed {

@@ -1,4 +1,5 @@
 rtl/pkg/hd_pkg.sv
+rtl/packet/hd_t2_pkg.sv
 rtl/lib/hd_ram_1p.sv
 rtl/packet/hd_t2_fill.sv
 rtl/chk/hd_t2_fill_chk.sv

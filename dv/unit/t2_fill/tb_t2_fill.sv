@@ -74,7 +74,8 @@ module tb_t2_fill;
     return low + int'($urandom % (high - low + 1));
   endfunction
 
-  // Blocks rise within a layer, as the marking walk meets them.
+  // Blocks rise within a layer, as the marking walk meets them. Byte counts
+  // reach the largest code-byte area, 31,168 bytes.
   function automatic void make_records(int count_max);
     int layers;
     int step;
@@ -84,7 +85,7 @@ module tb_t2_fill;
       int k = pick(0, 40);
       while (k < int'(BLOCKS_MAX) && records.size() < count_max) begin
         if ($urandom % 3 != 0) begin
-          records.push_back('{l, k, pick(1, 164), pick(1, 1 << 20)});
+          records.push_back('{l, k, pick(1, 164), pick(1, 31168)});
         end
         step = pick(1, 300);
         k += step;
