@@ -11,7 +11,7 @@ set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
 read_lef $pdk/sg13g2_stdcell/lef/sg13g2_tech.lef
 read_lef $pdk/sg13g2_stdcell/lef/sg13g2_stdcell.lef
-foreach lef [lsort [glob $pdk/sg13g2_sram/lef/RM_IHPSG13_*_bm_bist.lef]] {
+foreach lef [lsort [glob $pdk/sg13g2_sram/lef/RM_IHPSG13_*.lef]] {
   read_lef $lef
 }
 foreach lib $::env(TIMING_LIBS) {
