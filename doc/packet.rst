@@ -974,8 +974,9 @@ has nearly left, because the body steps issue their reads in walk order.
 ============
 
 ``hd_t2`` was synthesized and timed before placement at the slow corner of
-IHP SG13G2 and 64 MHz with ``make synth U=t2``, with the banked node
-memories of section 3.1. The results are listed below.
+IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit ee8830e, which has
+the stream of walk steps, the two readers, the header queue and the banked
+block state. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -983,24 +984,53 @@ memories of section 3.1. The results are listed below.
    * - Figure
      - Value
    * - Standard cells
-     - 175,977
+     - 184,165, against a budget of 90,000
    * - Flops
-     - 33,108
+     - 35,273, against a budget of 15,000
    * - SRAM macros
-     - 65, 44 of them in the header coder's levels
+     - 66, 4.50 mm² (section 6)
    * - Worst setup slack
-     - +0.531 ns, packer intake to the pending-bit register
-   * - Worst setup slack through the tree levels
-     - +2.199 ns, a leaf-level bank (7.05 ns access) to the leaf register
+     - +0.531 ns, packer intake to its pending-bit register
    * - Worst hold slack before placement
-     - -0.734 ns, block step into its segment macro
+     - -0.835 ns, block step into its segment macro
 
-The header coder's levels take 49,020 cells and 8,276 flops, against 79,000
-cells and 14,300 flops with the two-port level memories and the node clear,
-and its node memories 1.71 mm² of macros against 7.98 mm². ``hd_t2_geom``
-takes 29,870 cells. The read-ahead takes 11,340 cells, of which 6,455 are
-its queue of 16 steps in flops, and the block step 1,933.
-``make synth`` on commit 375fdc6, before the read-ahead, gave 40,833 cells,
-9,165 flops and 6.99 ns of setup slack for ``hd_cs``. ``hd_t2`` was not
-synthesized again after the stream of walk steps, the two readers and the
-header queue.
+The hold figure is the macro's hold time of 1.008 ns against an ideal
+clock with no wire delay, which the layout flow repairs with delay cells.
+The largest sub-units are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Cells
+     - Flops
+   * - Header coder (``u_hdr``), of which the tree levels
+     - 82,031, 49,020
+     - 11,086, 8,276
+   * - Band and precinct geometry (``hd_t2_geom``)
+     - 27,859
+     - 8,031
+   * - Read-ahead (``hd_t2_ahead``), of which its queue of 16 steps
+     - 15,005, 8,570
+     - 3,206, 2,669
+   * - Iterator (``hd_t2_iter``)
+     - 8,153
+     - 161
+   * - Bit packer (``hd_t2_pack``)
+     - 7,883
+     - 565
+   * - Body reader and pass-entry reader (``hd_t2_fetch``)
+     - 7,116 and 7,079
+     - 2,034 and 2,030
+   * - Tile-part and layer counts (``hd_t2_parts``)
+     - 7,045
+     - 1,568
+   * - Precinct walk (``hd_t2_walk``)
+     - 5,303
+     - 900
+   * - Block step (``hd_t2_block``)
+     - 4,770
+     - 370
+   * - Block state with its write queues
+     - 3,122
+     - 452
