@@ -390,7 +390,15 @@ module tb_t2;
   // Fill-step tiles: one component and one precinct per resolution, except
   // the three 1 x 6 components of directed tile 13. Tile 14 is the top-level
   // cover_layers_16 shape: 20 x 20, two levels, 8 x 8 blocks, sixteen layers.
+  // Tile 15 is the first tile of the top-level constrained_s2: 10 x 26, RPCL
+  // with SOP, one budgeted layer and a tile-part a resolution, levels 1, 1
+  // and 5, so that six tile-parts hold packets of one, two or three
+  // components.
   function automatic void directed_geometry();
+    if (directed == 15) begin
+      constrained_geometry();
+      return;
+    end
     ncomp = (directed == 13) ? 3 : 1;
     tx0 = 0;
     ty0 = 0;
@@ -416,6 +424,30 @@ module tb_t2;
     end
   endfunction
 
+  function automatic void constrained_geometry();
+    int shape[3][4] = '{'{1, 2, 4, 'h2c}, '{1, 3, 6, 'h00}, '{5, 5, 3, 'h25}};
+    ncomp = 3;
+    tx0 = 0;
+    ty0 = 0;
+    tx1 = 10;
+    ty1 = 26;
+    layers = 1;
+    prog = 2;
+    sop = 1'b1;
+    eph = 1'b0;
+    tp_split = 1'b1;
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = shape[c%3][0];
+      xcb[c] = shape[c%3][1];
+      ycb[c] = shape[c%3][2];
+      style[c] = shape[c%3][3] & style_mask;
+      for (int r = 0; r < 6; r++) begin
+        ppx[c][r] = rnd((r == 0) ? 1 : 2, 6);
+        ppy[c][r] = rnd((r == 0) ? 1 : 2, 6);
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Synthetic blocks: pass tables and code bytes that keep the rules of the
   // lane's output (no 0xFF followed by a byte above 0x8F, no pass ending on
@@ -433,7 +465,7 @@ module tb_t2;
     int slope;
     int step;
     bit ff_rich;
-    if (directed >= 9 && directed != 14) begin
+    if (directed >= 9 && directed != 14 && directed != 15) begin
       directed_block(b);
       return;
     end
@@ -697,7 +729,7 @@ module tb_t2;
       // sixteen budgets 0.4 octaves apart, as in the top-level perf_lossy
       for (int l = 0; l < layers; l++)
         budget[l] = 32'(1 + int'(0.95 * real'(full) * (2.0 ** (-0.4 * (layers - 1 - l)))));
-    end else if (directed >= 9) begin
+    end else if (directed >= 9 && directed != 15) begin
       directed_budgets();
     end else if (kind == 2) begin
       // tight: every layer between 85% and 100% of the lossless size
