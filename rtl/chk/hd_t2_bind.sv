@@ -60,6 +60,16 @@ bind hd_t2_coder hd_t2_coder_chk u_chk (
     .idle     (out.idle)
 );
 
+bind hd_t2_iter hd_t2_iter_chk u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .restart   (start_pre || start_pkt),
+    .searching (search inside {SR_OUTER, SR_FIRST_Y, SR_ROW, SR_ROW_STEP, SR_FIRST_X, SR_POS,
+                               SR_PICK}),
+    .cand_valid(cand_valid)
+);
+
 // clocks of the real run by cause, one PERF line a tile
 bind hd_t2_engine hd_t2_perf_chk u_perf_chk (
     .clk        (clk),

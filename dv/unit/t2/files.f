@@ -43,6 +43,7 @@ rtl/rate/hd_rate_ctrl.sv
 rtl/rate/hd_rate.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
+rtl/chk/hd_t2_iter_chk.sv
 rtl/chk/hd_t2_perf_chk.sv
 rtl/chk/hd_t2_fill_chk.sv
 rtl/chk/hd_rate_records_chk.sv
