@@ -179,19 +179,55 @@ leaves.
 
 All five orders are built. LRCP and RLCP loop over layers, resolutions,
 components and precincts. RPCL, PCRL and CPRL loop over positions on the
-reference grid, starting at the tile origin and stepping to the next
-multiple of the smallest precinct step of the tile. A packet is emitted at a
-position that starts a precinct of the component and resolution, by the
-test of T.800 B.12.1.3, and the layers of that precinct follow one another.
-The smallest step is reduced over every component and resolution as a tree
-and registered at the job start, so it is off the position step. The
-iterator runs ahead of the walk by the descriptor queue of ``hd_t2_walk``.
+reference grid, and a packet is emitted at a position that starts a
+precinct of the component and resolution, by the test of T.800 B.12.1.3.
+The layers of that precinct follow one another.
 
-An iterator that finds the next position from the steps of the pairs in
-play, so that every position visited starts a precinct, was built and
-passed the unit tests, but its one-clock minimum over the pairs missed
-64 MHz by 19 ns at the slow corner (``make synth U=rate``), so this
-revision keeps the stepping iterator.
+A component and resolution (a pair) starts its precinct rows at the
+multiples of 2^(PPy + NL - r) on the reference grid, and its first row at
+the tile origin where the origin cuts its first precinct. The columns
+follow the same rule. The pairs in play are the components of the current
+resolution for RPCL, the resolutions of the current component for CPRL and
+every pair for PCRL. Because the steps are powers of two, the next row
+start of any pair in play is a multiple of the smallest row step among
+them, and within a row the next column start of any pair that starts that
+row is a multiple of the smallest column step among those pairs. The
+iterator therefore visits only these rows and columns, and every position
+it visits starts at least one precinct.
+
+The search is a pipeline of steps, each ending in registers, listed below.
+When ``start_pkt`` starts a position order, the pairs are scanned once,
+one a clock, for their steps, their origin flags and whether their
+resolution holds precincts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+     - Work
+   * - Outer loop
+     - 2
+     - Smallest row step of the pairs in play, first row
+   * - Row
+     - 3
+     - Pairs that start the row, their smallest column step, first column
+   * - Position
+     - 1
+     - Pairs that start a precinct at the position
+   * - Pick
+     - 1 a packet
+     - Lowest such pair as the candidate, then the next position, row or
+       outer value
+
+The candidate waits in a register while the packet in hand is offered, and
+the search goes on to the next one. A packet is offered four clocks after
+its candidate is taken: its precinct column and row, then the precinct
+index over two clocks. ``hd_t2_iter_chk`` asserts that a running search
+never goes more than 17 clocks without a candidate, which is the cost of a
+row after five resolutions without precincts. No minimum over the pairs
+lies on the position update, so the iterator of a previous revision, whose
+one-clock minimum missed 64 MHz by 19 ns, is not needed.
 
 With ``one_layer`` set at ``start_pkt``, ``hd_t2_iter`` offers only the
 packets of ``walk_layer``, in the order of the job's progression. The rate
@@ -865,6 +901,11 @@ initial state.
      - Random thresholds under 50% to 60% port B stalls and read latency up
        to 100 clocks, so that many pass-table reads are in flight
      - pass
+   * - ``t2_constrained_rpcl_s74``, ``t2_fill_constrained_rpcl_s75``
+     - The first tile of the top-level ``constrained_s2``: 10 x 26, RPCL
+       with SOP, levels 1, 1 and 5, one tight budget, a tile-part a
+       resolution, through both stages and through ``hd_t2`` alone
+     - pass
    * - ``t2_fill_queue_*``
      - ``hd_t2_fill`` alone: random records of up to sixteen layers, every
        lookup, misses at blocks without a record, ``left`` after a full walk
@@ -892,8 +933,9 @@ the handshakes of the coder, that a clear never meets a tree operation in
 flight, that every layout step of a tile comes before its marking and
 coding, and the stuffing rule over the header byte stream outside SOP and
 EPH. ``hd_t2_level_chk``, bound to every tree level, asserts the node
-range and the bank ports of section 3.1. The trial operation is driven only through the rate stage's dry run in
-the chained tests.
+range and the bank ports of section 3.1. ``hd_t2_iter_chk`` asserts the
+search bound of section 1.3. The trial operation is driven only through the
+rate stage's dry run in the chained tests.
 
 The testbench prints the packet stage's clocks of every tile, from the job
 handshake to the last packet byte, and their sum over the test. The sums of
@@ -932,6 +974,12 @@ sets others).
    * - ``t2_budget_s15``
      - 42,154
      - 19,320
+
+The banked block state and the iterator of section 1.3 moved these sums by
+less than 1.2% (``make test T=t2`` on commit 843cb9c), because the packet
+stage of these tiles waits on the output and the coder, not on the
+iterator. On the t2 tests the commit sweeps of the rate stage, which walk
+the same iterator, took 222,198 clocks against 239,914 on commit 4e54045.
 
 The bound checker ``hd_t2_perf_chk`` prints a ``PERF t2`` line a tile, in
 the unit tests and at the top level. It gives the clocks from the job to
@@ -974,9 +1022,9 @@ has nearly left, because the body steps issue their reads in walk order.
 ============
 
 ``hd_t2`` was synthesized and timed before placement at the slow corner of
-IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit ee8830e, which has
-the stream of walk steps, the two readers, the header queue and the banked
-block state. The results are listed below.
+IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit 843cb9c, which has
+the stream of walk steps, the two readers, the header queue, the banked
+block state and the iterator of section 1.3. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -984,19 +1032,26 @@ block state. The results are listed below.
    * - Figure
      - Value
    * - Standard cells
-     - 184,165, against a budget of 90,000
+     - 186,383, against a budget of 90,000
    * - Flops
-     - 35,273, against a budget of 15,000
+     - 35,797, against a budget of 15,000
    * - SRAM macros
      - 66, 4.50 mm² (section 6)
    * - Worst setup slack
-     - +0.531 ns, packer intake to its pending-bit register
+     - +1.111 ns, inside the bit packer
+   * - Worst setup slack through the iterator
+     - +4.697 ns, ``it_comp`` through the precinct grid to ``it_prec``
+       (``report_checks`` through the iterator's cells on the same
+       netlist)
    * - Worst hold slack before placement
      - -0.835 ns, block step into its segment macro
 
 The hold figure is the macro's hold time of 1.008 ns against an ideal
 clock with no wire delay, which the layout flow repairs with delay cells.
-The largest sub-units are listed below.
+On commit ee8830e, with the stepping iterator, the unit took 184,165 cells
+and 35,273 flops, its iterator 8,153 cells and 161 flops, and the worst
+setup slack was +0.531 ns in the bit packer. The largest sub-units on
+commit 843cb9c are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1005,7 +1060,7 @@ The largest sub-units are listed below.
      - Cells
      - Flops
    * - Header coder (``u_hdr``), of which the tree levels
-     - 82,031, 49,020
+     - 82,080, 49,020
      - 11,086, 8,276
    * - Band and precinct geometry (``hd_t2_geom``)
      - 27,859
@@ -1014,10 +1069,10 @@ The largest sub-units are listed below.
      - 15,005, 8,570
      - 3,206, 2,669
    * - Iterator (``hd_t2_iter``)
-     - 8,153
-     - 161
+     - 10,355
+     - 685
    * - Bit packer (``hd_t2_pack``)
-     - 7,883
+     - 7,932
      - 565
    * - Body reader and pass-entry reader (``hd_t2_fetch``)
      - 7,116 and 7,079
@@ -1026,7 +1081,7 @@ The largest sub-units are listed below.
      - 7,045
      - 1,568
    * - Precinct walk (``hd_t2_walk``)
-     - 5,303
+     - 5,270
      - 900
    * - Block step (``hd_t2_block``)
      - 4,770
