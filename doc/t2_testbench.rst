@@ -212,6 +212,13 @@ The directed tiles of ``+directed`` are listed below.
        budgets 0.4 octaves apart below 95% of the lossless size, as in
        ``perf_lossy``. The rate stage must end after layer 15, whose layer
        number is the last value of its 4-bit counter.
+   * - 15
+     - The shape of the top-level tile ``c2_0.t0`` of ``constrained_s2``: a
+       10 x 26 tile of three components at 1, 1 and 5 levels, code blocks
+       of 4 x 16, 8 x 64 and 32 x 8, styles 0x2C, 0x00 and 0x25, random
+       precinct sizes, RPCL with SOP, one layer and a tile-part a
+       resolution, with random blocks. The budget kind comes from
+       ``+budget_kind``.
 
 4. Checks
 =========
@@ -419,6 +426,9 @@ The tests of ``tests.list`` are listed below. They run with
    * - ``t2_layers16_s72``, ``t2_layers16_budget_s73``
      - Directed tile 14 (sixteen layers), without budgets, and with sixteen
        budgets, LRCP with tile-part split (sixteen tile-parts), SOP and EPH
+   * - ``t2_constrained_rpcl_s74``, ``t2_fill_constrained_rpcl_s75``
+     - Directed tile 15 with a tight budget and up to 60 passes, through
+       the chain and with ``hd_t2`` alone
 
 The ``regress.list`` of the folder (``make regress``) holds longer seeds of
 the budgeted kinds, sixteen budgeted layers (``t2_budget_layers16_s70``,
