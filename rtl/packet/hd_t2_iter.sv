@@ -246,7 +246,7 @@ module hd_t2_iter
   end
 
   assign pick_last  = (at_pos & ~(PAIRS'(1) << pick)) == '0;
-  assign pick_go    = search == SR_PICK && (!cand_valid || cand_take);
+  assign pick_go    = search == SR_PICK && !cand_valid;
   assign next_x     = next_multiple(pos_x, step_x);
   assign next_y     = next_multiple(pos_y, step_y);
   assign outer_more = (job.prog == PROG_RPCL) ? (outer_res != res_max) :
@@ -379,14 +379,16 @@ module hd_t2_iter
     end
   end
 
-  // the packet in hand is the last of its position and pair
+  // The candidate is taken a clock after advance and refilled a clock after
+  // it is taken, because advance comes late from the rate stage's walk and
+  // must reach only the state register.
   logic              last_layer;
   logic [COMP_W-1:0] cand_comp;
   logic [ RES_W-1:0] cand_res;
 
   assign last_layer = single || (it_layer + 1'b1 == job.layers);
   assign cand_take  = cand_valid && ((state == IT_POS_WAIT) ||
-                                     (state == IT_READY && advance && positional && last_layer));
+                                     (state == IT_PKT_NEXT && positional && last_layer));
 
   always_comb begin
     cand_comp = '0;
@@ -435,9 +437,6 @@ module hd_t2_iter
         IT_READY: begin
           if (advance) begin
             state <= pre ? IT_PRE_NEXT : IT_PKT_NEXT;
-            if (cand_take) begin
-              state <= IT_POS_PX;
-            end
           end
         end
 
@@ -495,7 +494,7 @@ module hd_t2_iter
         IT_PKT_NEXT: begin
           if (positional) begin
             if (last_layer) begin
-              state <= IT_POS_WAIT;
+              state <= cand_take ? IT_POS_PX : IT_POS_WAIT;
             end else begin
               it_layer <= it_layer + 1'b1;
               state    <= IT_READY;
