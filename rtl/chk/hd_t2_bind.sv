@@ -40,6 +40,7 @@ bind hd_t2 hd_t2_chk u_chk (
     .item        (u_engine.item),
     .load_valid  (u_engine.summary_valid),
     .load_passes (u_engine.summary.passes),
+    .load_length (u_engine.summary.length),
     .table_stride(u_engine.layout_q.table_stride)
 );
 
@@ -57,6 +58,16 @@ bind hd_t2_coder hd_t2_coder_chk u_chk (
     .out_data (out.data),
     .out_count(out.count),
     .idle     (out.idle)
+);
+
+bind hd_t2_iter hd_t2_iter_chk u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .restart   (start_pre || start_pkt),
+    .searching (search inside {SR_OUTER, SR_FIRST_Y, SR_ROW, SR_ROW_STEP, SR_FIRST_X, SR_POS,
+                               SR_PICK}),
+    .cand_valid(cand_valid)
 );
 
 // clocks of the real run by cause, one PERF line a tile
