@@ -53,7 +53,8 @@ every pass. The modules of the stage are listed below.
 -----------
 
 The loader reads every block summary and keeps the pass count, the zero
-bit-planes and the block's first index in the pass cache. When the tile
+bit-planes and the block's first index in the pass cache in its block
+record. When the tile
 holds at most 8,192 passes, the pass entries follow into the cache, two a
 beat. Otherwise each window is read from the tile slot when it is needed,
 at two passes a beat. The walker then clears the coder's tag trees and sends
@@ -412,7 +413,7 @@ wrappers.
      - Size
      - Wrapper
    * - Pass cache
-     - 4 x 2,048 x 64 bits
+     - 4 x 2,048 x 32 bits
      - ``hd_ram_1p``
    * - Block records
      - 4,096 x 56 bits
@@ -423,10 +424,7 @@ wrappers.
    * - Fill marks
      - 4,096 x 5 bits
      - ``hd_ram_banked``
-   * - Pass counts for loading
-     - 4,096 x 8 bits
-     - ``hd_ram_2p``
-   * - Fill records
+   * - Fill records, and pass counts while loading
      - 4,096 x 39 bits
      - ``hd_ram_1p``
    * - Coder nodes
@@ -455,7 +453,14 @@ no stored length loses a bit.
 
 The commit sweep writes every fill record before the offer reads the first,
 so the fill records share one port. ``hd_rate_records_chk`` asserts that
-a read and a write never meet.
+a read and a write never meet. The loader keeps each block's pass count in
+the same memory, at the block index, between the summaries and the pass
+entry requests, because no fill record is held while a tile loads.
+
+A pass entry is cached in 32 bits: the slope, the segment bit and 15 length
+bits. The hull bit is read back as a slope other than 0, which holds for
+every pass table (encoder specification, section 8.4). ``hd_rate_chk``
+asserts that every entry written to the cache has that form.
 
 5. Build State
 ==============

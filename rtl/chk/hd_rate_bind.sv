@@ -34,7 +34,9 @@ bind hd_rate hd_rate_chk u_chk (
     .role_lo      (role_lo),
     .role_trial   (role_trial),
     .searched     (searched),
-    .threshold    (threshold)
+    .threshold    (threshold),
+    .cache_wr_en  (cache_wr_en),
+    .cache_wr_data(cache_wr_data)
 );
 
 // clocks of the stage by step, one PERF line a tile

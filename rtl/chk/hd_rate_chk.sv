@@ -36,7 +36,9 @@ module hd_rate_chk
     input logic [           1:0]       role_lo,
     input logic [           1:0]       role_trial,
     input logic [LAYERS_MAX-1:0]       searched,
-    input logic [LAYERS_MAX-1:0][16:0] threshold
+    input logic [LAYERS_MAX-1:0][16:0] threshold,
+    input logic [           1:0]       cache_wr_en,
+    input logic [           1:0][63:0] cache_wr_data
 );
 
   // committed thresholds never rise from one searched layer to the next
@@ -85,6 +87,18 @@ module hd_rate_chk
 
   a_thresholds_fall :
   assert property (alloc_valid |-> thresholds_fall(searched, threshold));
+
+  // ---------------------------------------------------------------------------
+  // Pass cache
+  // ---------------------------------------------------------------------------
+
+  // A cached entry keeps 15 length bits and derives the hull bit from the
+  // slope, so every entry written must fit that form.
+  for (genvar i = 0; i < 2; i++) begin : g_cache
+    a_cache_entry :
+    assert property (cache_wr_en[i] |-> cache_wr_data[i][23:15] == '0 &&
+                                         cache_wr_data[i][25] == (cache_wr_data[i][47:32] != '0));
+  end
 
   // ---------------------------------------------------------------------------
   // Sweeps

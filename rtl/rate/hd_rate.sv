@@ -150,21 +150,6 @@ module hd_rate
       .beat_count      (beat_count)
   );
 
-  // pass counts of the block records, kept apart for the entry requests
-  hd_ram_2p #(
-      .WIDTH(PASS_W),
-      .DEPTH(BLOCKS_MAX)
-  ) u_counts (
-      .clk    (clk),
-      .rd_en  (count_rd_en),
-      .rd_addr(count_rd_k),
-      .rd_data(count_rd_passes),
-      .wr_en  (info_valid),
-      .wr_addr(info_k),
-      .wr_data(info_passes),
-      .wr_mask('1)
-  );
-
   logic                     cache_rd_en;
   logic [CACHE_W-1:0]       cache_rd_index;
   logic [        3:0][63:0] cache_rd_data;
@@ -581,24 +566,29 @@ module hd_rate
   logic records_drained;
 
   hd_rate_records u_records (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .flush      (flush),
-      .clear      (state == ST_IDLE),
-      .write      (record_valid),
-      .layer      (walk_layer),
-      .block      (record_block),
-      .passes     (record_passes),
-      .bytes      (record_bytes),
-      .free       (records_free),
-      .offer      (state == ST_RECORDS),
-      .drained    (records_drained),
-      .fill_valid (alloc.fill_valid),
-      .fill_ready (alloc.fill_ready),
-      .fill_layer (alloc.fill_layer),
-      .fill_block (alloc.fill_block),
-      .fill_passes(alloc.fill_passes),
-      .fill_bytes (alloc.fill_bytes)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .clear       (state == ST_IDLE),
+      .write       (record_valid),
+      .layer       (walk_layer),
+      .block       (record_block),
+      .passes      (record_passes),
+      .bytes       (record_bytes),
+      .free        (records_free),
+      .count_write (info_valid),
+      .count_read  (count_rd_en),
+      .count_block (info_valid ? info_k : count_rd_k),
+      .count_passes(info_passes),
+      .count_value (count_rd_passes),
+      .offer       (state == ST_RECORDS),
+      .drained     (records_drained),
+      .fill_valid  (alloc.fill_valid),
+      .fill_ready  (alloc.fill_ready),
+      .fill_layer  (alloc.fill_layer),
+      .fill_block  (alloc.fill_block),
+      .fill_passes (alloc.fill_passes),
+      .fill_bytes  (alloc.fill_bytes)
   );
 
   // ---------------------------------------------------------------------------
