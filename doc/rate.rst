@@ -446,6 +446,16 @@ blocks of one parity meet a queue twice before it drains. The preparation
 pass reads block k while it writes block k - 1, so it never waits.
 ``hd_ram_banked_chk`` asserts that no write finds its queue full.
 
+The banks of the block records, the slots and the fill marks are built from
+macros of at most 1,024 words (``DEPTH_MAX``), in two rows, because the
+source decides on the read data in the clock in which it arrives, and a
+2,048-word macro delivers it about 1.7 ns later at the slow corner. This
+costs 0.29 mm² of macro area. Only layout, marking and code operations read
+the records and slots. The record of a committed block is written a clock
+after its code operation, with its new Lblock formed from the registered
+record and trial slot, and ``hd_rate_slots_chk`` asserts that no operation
+reads that block in the clock of the write.
+
 Lengths and byte counts are stored in 15 bits, because a block's bytes
 never pass its code-byte area, at most 31,168 bytes (encoder specification,
 section 9). ``hd_rate_slots_chk`` and ``hd_rate_records_chk`` assert that

@@ -31,5 +31,9 @@ bind hd_rate_slots hd_rate_slots_chk #(
     .slot_wr_en  (slot_wr_en),
     .slot_wr_data(slot_wr_data),
     .rec_wr_en   (rec_wr_en),
-    .rec_wr_data (rec_wr_data)
+    .rec_wr_data (rec_wr_data),
+    .rd_en       (rd_en),
+    .rd_addr     (rd_addr),
+    .sent_held   (sent_held),
+    .sent_block  (sent_block)
 );

@@ -4,11 +4,13 @@
 // =============================================================================
 
 module hd_ram_1p #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 1024,
     // 0 where every write has a full mask, which allows macros without one
-    parameter  bit          MASKED = 1'b1,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  bit          MASKED    = 1'b1,
+    // deepest macro used, 0 for any, because shallower macros read sooner
+    parameter  int unsigned DEPTH_MAX = 0,
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              en,
@@ -24,7 +26,7 @@ module hd_ram_1p #(
   // where that is smaller than any tiling of macros.
 `ifdef HD_MACROS
   localparam hd_ram_macro_pkg::tiling_t TILING = hd_ram_macro_pkg::choose(
-      1'b0, MASKED, WIDTH, DEPTH
+      1'b0, MASKED, WIDTH, DEPTH, DEPTH_MAX
   );
   localparam bit MAPPED = !TILING.flops;
 `else

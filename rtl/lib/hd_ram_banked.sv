@@ -4,10 +4,12 @@
 // =============================================================================
 
 module hd_ram_banked #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 1024,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 1024,
     // writes held a bank while that bank is read, at least two
-    parameter  int unsigned QUEUE  = 2,
+    parameter int unsigned QUEUE = 2,
+    // deepest macro of a bank, 0 for any
+    parameter int unsigned DEPTH_MAX = 0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -37,9 +39,10 @@ module hd_ram_banked #(
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     hd_ram_1p #(
-        .WIDTH (WIDTH),
-        .DEPTH (BANK_DEPTH),
-        .MASKED(1'b0)
+        .WIDTH    (WIDTH),
+        .DEPTH    (BANK_DEPTH),
+        .MASKED   (1'b0),
+        .DEPTH_MAX(DEPTH_MAX)
     ) u_bank (
         .clk  (clk),
         .en   (bank_en[b]),
@@ -74,14 +77,14 @@ module hd_ram_banked #(
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      read_bank[b]  = rd_en && (rd_addr[0] == 1'(b));
+      read_bank[b] = rd_en && (rd_addr[0] == 1'(b));
       write_bank[b] = wr_en && (wr_addr[0] == 1'(b));
-      drain[b]      = !read_bank[b] && queue_valid[b][0];
-      direct[b]     = !read_bank[b] && !queue_valid[b][0] && write_bank[b];
-      enqueue[b]    = write_bank[b] && !direct[b];
+      drain[b] = !read_bank[b] && queue_valid[b][0];
+      direct[b] = !read_bank[b] && !queue_valid[b][0] && write_bank[b];
+      enqueue[b] = write_bank[b] && !direct[b];
 
-      bank_en[b]    = read_bank[b] || drain[b] || direct[b];
-      bank_we[b]    = !read_bank[b];
+      bank_en[b] = read_bank[b] || drain[b] || direct[b];
+      bank_we[b] = !read_bank[b];
       bank_addr[b]  = read_bank[b] ? BANK_W'(rd_addr >> 1) :
                       drain[b] ? queue_addr[b][0] : BANK_W'(wr_addr >> 1);
       bank_wdata[b] = drain[b] ? queue_data[b][0] : wr_data;

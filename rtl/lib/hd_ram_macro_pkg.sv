@@ -102,9 +102,16 @@ package hd_ram_macro_pkg;
   endfunction
 
   // The tiling of least area wins, flops where they are smaller still. On a
-  // tie one shape wins over two, and the lower index wins.
+  // tie one shape wins over two, and the lower index wins. A depth limit
+  // other than 0 leaves out deeper macros, which read later.
+  function automatic bit allowed(input bit two_port, input bit masked, input int unsigned index,
+                                 input int unsigned depth_max);
+    if (masked && !shape(two_port, index).masked) return 1'b0;
+    return depth_max == 0 || shape(two_port, index).depth <= depth_max;
+  endfunction
+
   function automatic tiling_t choose(input bit two_port, input bit masked, input int unsigned width,
-                                     input int unsigned depth);
+                                     input int unsigned depth, input int unsigned depth_max = 0);
     tiling_t     best;
     int unsigned count;
     longint      bits;
@@ -115,7 +122,7 @@ package hd_ram_macro_pkg;
     // one shape
     for (int unsigned i = 0; i < count; i++) begin
       longint area;
-      if (masked && !shape(two_port, i).masked) begin
+      if (!allowed(two_port, masked, i, depth_max)) begin
         continue;
       end
       area = longint'(columns(two_port, i, width)) * column_area(two_port, i, depth);
@@ -129,14 +136,14 @@ package hd_ram_macro_pkg;
 
     // full main columns and a second shape for the rest
     for (int unsigned i = 0; i < count; i++) begin
-      if (masked && !shape(two_port, i).masked) begin
+      if (!allowed(two_port, masked, i, depth_max)) begin
         continue;
       end
       for (int unsigned main = 1; main < columns(two_port, i, width); main++) begin
         int unsigned rest_width = width - main * shape(two_port, i).width;
         for (int unsigned j = 0; j < count; j++) begin
           longint area;
-          if (masked && !shape(two_port, j).masked) begin
+          if (!allowed(two_port, masked, j, depth_max)) begin
             continue;
           end
           area = longint'(main) * column_area(two_port, i, depth) +

@@ -7,49 +7,51 @@ module hd_rate_slots
   import hd_pkg::*;
   import hd_rate_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         flush,
-    input  logic           [        1:0] role_hi,
-    input  logic           [        1:0] role_lo,
-    input  logic           [        1:0] role_trial,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          flush,
+    input  logic           [         1:0] role_hi,
+    input  logic           [         1:0] role_lo,
+    input  logic           [         1:0] role_trial,
     // block taken by the source
-    input  logic                         read,
-    input  logic           [BLOCK_W-1:0] read_block,
-    output hd_rate_block_t               rec,
-    output hd_rate_slot_t                hi_slot,
-    output hd_rate_slot_t                lo_slot,
-    output hd_rate_slot_t                trial_slot,
+    input  logic                          read,
+    input  logic           [ BLOCK_W-1:0] read_block,
+    output hd_rate_block_t                rec,
+    output hd_rate_slot_t                 hi_slot,
+    output hd_rate_slot_t                 lo_slot,
+    output hd_rate_slot_t                 trial_slot,
     output logic           [FILLED_W-1:0] filled,
     // block records from the loader
-    input  logic                         info_valid,
-    input  logic           [BLOCK_W-1:0] info_k,
-    input  logic           [ PASS_W-1:0] info_passes,
-    input  logic           [PLANE_W-1:0] info_zero_planes,
-    input  logic           [  CACHE_W:0] info_base,
+    input  logic                          info_valid,
+    input  logic           [ BLOCK_W-1:0] info_k,
+    input  logic           [  PASS_W-1:0] info_passes,
+    input  logic           [ PLANE_W-1:0] info_zero_planes,
+    input  logic           [   CACHE_W:0] info_base,
     // every block's slots set to its committed end
-    input  logic                         prepare,
-    input  logic           [  BLOCK_W:0] blocks,
-    output logic                         prepare_busy,
+    input  logic                          prepare,
+    input  logic           [   BLOCK_W:0] blocks,
+    output logic                          prepare_busy,
     // contribution of a marked block, and a committed one
-    input  logic                         mark_write,
-    input  logic           [BLOCK_W-1:0] mark_block,
-    input  hd_rate_slot_t                mark_slot,
-    input  logic                         sent_write,
-    input  logic           [        4:0] sent_lblock,
+    input  logic                          mark_write,
+    input  logic           [ BLOCK_W-1:0] mark_block,
+    input  hd_rate_slot_t                 mark_slot,
+    input  logic                          sent_write,
     // block moved by a fill step, and its new point
-    input  logic                         fill_mark,
-    input  logic           [BLOCK_W-1:0] fill_mark_block,
-    input  hd_rate_slot_t                fill_slot,
+    input  logic                          fill_mark,
+    input  logic           [ BLOCK_W-1:0] fill_mark_block,
+    input  hd_rate_slot_t                 fill_slot,
     // block moved by fill step 1, whose move holds if the step's check fits
-    input  logic                         bound_mark,
-    input  logic           [BLOCK_W-1:0] bound_mark_block,
-    input  logic           [ROUND_W-1:0] bound_round
+    input  logic                          bound_mark,
+    input  logic           [ BLOCK_W-1:0] bound_mark_block,
+    input  logic           [ ROUND_W-1:0] bound_round
 );
 
   localparam int unsigned SLOTS = 3;
   // a third queue entry leaves fewer clocks lost to queue stalls
   localparam int unsigned WRITE_QUEUE = 3;
+  // The source decides on the read data in the clock it arrives, which a
+  // 2,048-word macro delivers 1.7 ns later than a 1,024-word one.
+  localparam int unsigned MACRO_DEPTH_MAX = 1024;
 
   // ---------------------------------------------------------------------------
   // Stored words
@@ -124,25 +126,25 @@ module hd_rate_slots
     return block;
   endfunction
 
-  logic                         rd_en;
-  logic           [BLOCK_W-1:0] rd_addr;
-  logic                         rec_wr_en;
-  logic           [BLOCK_W-1:0] rec_wr_addr;
-  hd_rate_block_t               rec_wr_data;
-  logic           [  SLOTS-1:0] slot_wr_en;
-  logic           [BLOCK_W-1:0] slot_wr_addr;
-  hd_rate_slot_t  [  SLOTS-1:0] slot_wr_data;
-  hd_rate_slot_t  [  SLOTS-1:0] slot_rd_data;
-  logic                         filled_wr_en;
-  logic           [BLOCK_W-1:0] filled_wr_addr;
+  logic                          rd_en;
+  logic           [ BLOCK_W-1:0] rd_addr;
+  logic                          rec_wr_en;
+  logic           [ BLOCK_W-1:0] rec_wr_addr;
+  hd_rate_block_t                rec_wr_data;
+  logic           [   SLOTS-1:0] slot_wr_en;
+  logic           [ BLOCK_W-1:0] slot_wr_addr;
+  hd_rate_slot_t  [   SLOTS-1:0] slot_wr_data;
+  hd_rate_slot_t  [   SLOTS-1:0] slot_rd_data;
+  logic                          filled_wr_en;
+  logic           [ BLOCK_W-1:0] filled_wr_addr;
   logic           [FILLED_W-1:0] filled_wr_data;
-  logic           [  BLOCK_W:0] prep_k;
-  logic                         prep_reading;
-  logic                         prep_have;
-  logic           [BLOCK_W-1:0] prep_have_k;
-  logic           [  SLOTS+1:0] crowded;
-  block_store_t                 rec_stored;
-  slot_store_t    [  SLOTS-1:0] slot_stored;
+  logic           [   BLOCK_W:0] prep_k;
+  logic                          prep_reading;
+  logic                          prep_have;
+  logic           [ BLOCK_W-1:0] prep_have_k;
+  logic           [   SLOTS+1:0] crowded;
+  block_store_t                  rec_stored;
+  slot_store_t    [   SLOTS-1:0] slot_stored;
 
   // Records and slots are read as the source takes an operation, and also
   // for the preparation pass.
@@ -159,9 +161,10 @@ module hd_rate_slots
   // a clock so that the queue drains.
 
   hd_ram_banked #(
-      .WIDTH($bits(block_store_t)),
-      .DEPTH(BLOCKS_MAX),
-      .QUEUE(WRITE_QUEUE)
+      .WIDTH    ($bits(block_store_t)),
+      .DEPTH    (BLOCKS_MAX),
+      .QUEUE    (WRITE_QUEUE),
+      .DEPTH_MAX(MACRO_DEPTH_MAX)
   ) u_records (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -176,9 +179,10 @@ module hd_rate_slots
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     hd_ram_banked #(
-        .WIDTH($bits(slot_store_t)),
-        .DEPTH(BLOCKS_MAX),
-        .QUEUE(WRITE_QUEUE)
+        .WIDTH    ($bits(slot_store_t)),
+        .DEPTH    (BLOCKS_MAX),
+        .QUEUE    (WRITE_QUEUE),
+        .DEPTH_MAX(MACRO_DEPTH_MAX)
     ) u_slot (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -198,9 +202,10 @@ module hd_rate_slots
 
   // fill mark of the layer in hand
   hd_ram_banked #(
-      .WIDTH(FILLED_W),
-      .DEPTH(BLOCKS_MAX),
-      .QUEUE(WRITE_QUEUE)
+      .WIDTH    (FILLED_W),
+      .DEPTH    (BLOCKS_MAX),
+      .QUEUE    (WRITE_QUEUE),
+      .DEPTH_MAX(MACRO_DEPTH_MAX)
   ) u_filled (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -214,15 +219,15 @@ module hd_rate_slots
   );
 
   // the preparation pass clears every block's mark for the new layer
-  assign filled_wr_en   = prep_have || fill_mark || bound_mark || info_valid;
+  assign filled_wr_en = prep_have || fill_mark || bound_mark || info_valid;
   assign filled_wr_addr = prep_have ? prep_have_k : fill_mark ? fill_mark_block :
                           bound_mark ? bound_mark_block : info_k;
   assign filled_wr_data = prep_have ? FILLED_NONE : fill_mark ? FILLED_STEP2 :
                           bound_mark ? {2'b11, bound_round} : FILLED_NONE;
 
-  assign hi_slot        = slot_rd_data[role_hi];
-  assign lo_slot        = slot_rd_data[role_lo];
-  assign trial_slot     = slot_rd_data[role_trial];
+  assign hi_slot = slot_rd_data[role_hi];
+  assign lo_slot = slot_rd_data[role_lo];
+  assign trial_slot = slot_rd_data[role_trial];
 
   // ---------------------------------------------------------------------------
   // Preparation between layers
@@ -230,7 +235,7 @@ module hd_rate_slots
 
   // The source takes no operation while a write queue has one entry left,
   // which costs a clock where blocks of one parity meet it twice.
-  assign prepare_busy   = prep_reading || prep_have || (crowded != '0);
+  assign prepare_busy = prep_reading || prep_have || (crowded != '0);
 
   // Every block's upper slot starts a layer empty at its committed end, and
   // its lower slot spans all of its passes.
@@ -255,12 +260,60 @@ module hd_rate_slots
   end
 
   // ---------------------------------------------------------------------------
+  // Committed ends
+  // ---------------------------------------------------------------------------
+
+  // A committed block's record is written a clock after its code operation,
+  // because its Lblock comes late in that clock from the slot macros' read
+  // data. No operation reads the block in the clock of the write (asserted).
+  logic                         sent_held;
+  logic           [BLOCK_W-1:0] sent_block;
+  block_store_t                 sent_rec;
+  slot_store_t                  sent_slot;
+  hd_rate_block_t               sent_base;
+  hd_rate_slot_t                sent_point;
+  logic           [ PASS_W-1:0] sent_open_passes;
+  logic           [WIDTH_W-1:0] sent_need;
+  logic           [        4:0] sent_lblock;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sent_held <= 1'b0;
+    end else begin
+      sent_held <= sent_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sent_write) begin
+      sent_block <= mark_block;
+      sent_rec   <= narrow_block(rec);
+      sent_slot  <= narrow_slot(trial_slot);
+    end
+  end
+
+  // Lblock grows to the largest length bits less floor(log2 p) of the
+  // contribution's segments, the open one included.
+  always_comb begin
+    sent_base        = widen_block(sent_rec);
+    sent_point       = widen_slot(sent_slot);
+    sent_open_passes = sent_point.passes - sent_point.open_pass;
+    sent_need        = sent_point.width;
+    if (sent_open_passes != '0 && segment_width(
+            sent_point.length - sent_point.open_byte, sent_open_passes
+        ) > sent_need) begin
+      sent_need = segment_width(sent_point.length - sent_point.open_byte, sent_open_passes);
+    end
+    sent_lblock = (5'(sent_need) > sent_base.lblock) ? 5'(sent_need) : sent_base.lblock;
+  end
+
+  // ---------------------------------------------------------------------------
   // Writes
   // ---------------------------------------------------------------------------
 
   // A marked block leaves its contribution in the trial slot, and a kept
   // fill trial moves its one block's upper slot. A committed block moves its
-  // sent end and Lblock on.
+  // sent end and Lblock on a clock later.
   always_comb begin
     slot_wr_en   = '0;
     slot_wr_addr = mark_block;
@@ -292,10 +345,12 @@ module hd_rate_slots
       rec_wr_data.zero_planes = info_zero_planes;
       rec_wr_data.base        = info_base;
       rec_wr_data.lblock      = 5'd3;
-    end else if (sent_write) begin
+    end else if (sent_held) begin
       rec_wr_en               = 1'b1;
-      rec_wr_data.sent_passes = trial_slot.passes;
-      rec_wr_data.sent_bytes  = trial_slot.length;
+      rec_wr_addr             = sent_block;
+      rec_wr_data             = sent_base;
+      rec_wr_data.sent_passes = sent_point.passes;
+      rec_wr_data.sent_bytes  = sent_point.length;
       rec_wr_data.lblock      = sent_lblock;
     end
   end

@@ -116,9 +116,9 @@ module hd_rate_source
   logic           [FILLED_W-1:0] filled;
   logic                         bound_mark;
   logic           [BLOCK_W-1:0] bound_mark_block;
-  logic           [        4:0] sent_lblock;
   logic           [ PASS_W-1:0] lo_passes;
   logic           [ PASS_W-1:0] new_passes;
+  logic                         contributes;
   // the lower slot bounds the window by its pass count only
   /* verilator lint_off UNUSEDSIGNAL */
   hd_rate_slot_t                lo_slot;
@@ -131,7 +131,7 @@ module hd_rate_source
       .role_hi         (role_hi),
       .role_lo         (role_lo),
       .role_trial      (role_trial),
-      .read            (accept_op),
+      .read            (accept_op && walk.op inside {COP_LAYOUT, COP_MARK, COP_CODE}),
       .read_block      (walk.block),
       .rec             (rec),
       .hi_slot         (hi_slot),
@@ -149,8 +149,7 @@ module hd_rate_source
       .mark_write      (cur_done && cur_op == COP_MARK),
       .mark_block      (cur_block),
       .mark_slot       (mark_result),
-      .sent_write      (cur_done && cur_op == COP_CODE && commit && new_passes != '0),
-      .sent_lblock     (sent_lblock),
+      .sent_write      (cur_done && cur_op == COP_CODE && commit && contributes),
       .fill_mark       (fill_mark),
       .fill_mark_block (fill_mark_block),
       .fill_slot       (fill_result),
@@ -307,30 +306,30 @@ module hd_rate_source
   logic [ PASS_W-1:0] open_passes;
   logic [  LEN_W-1:0] open_length;
   logic [WIDTH_W-1:0] need;
-  logic [ PASS_W-1:0] segments;
   logic               one_beat;
   logic [  LEN_W-1:0] single_length;
   logic [        2:0] single_log2;
 
+  // Equality tests rather than differences decide the operation, because
+  // the slot read data arrives late in the clock.
   always_comb begin
     new_passes   = trial_slot.passes - rec.sent_passes;
+    contributes  = trial_slot.passes != rec.sent_passes;
     open_passes  = trial_slot.passes - trial_slot.open_pass;
-    open_segment = open_passes != '0;
+    open_segment = trial_slot.passes != trial_slot.open_pass;
     open_length  = trial_slot.length - trial_slot.open_byte;
     need         = trial_slot.width;
     if (open_segment && segment_width(open_length, open_passes) > need) begin
       need = segment_width(open_length, open_passes);
     end
-    segments      = trial_slot.segments + PASS_W'(open_segment);
 
     // A single segment is either the open one or one closed at the end, and
     // runs from the committed end in both cases.
-    one_beat      = segments <= PASS_W'(1);
+    one_beat      = trial_slot.segments == '0 ||
+                    (trial_slot.segments == PASS_W'(1) && !open_segment);
     single_length = trial_slot.length - rec.sent_bytes;
     single_log2   = hd_t2_pkg::floor_log2(new_passes);
   end
-
-  assign sent_lblock   = (5'(need) > rec.lblock) ? 5'(need) : rec.lblock;
 
   // A cut pass that ends a segment stays in the open segment, because the
   // contribution stops inside it.
@@ -407,8 +406,8 @@ module hd_rate_source
 
         COP_CODE: begin
           if (phase == PH_START) begin
-            contrib.valid = one_beat || new_passes == '0;
-            if (new_passes != '0) begin
+            contrib.valid = one_beat || !contributes;
+            if (contributes) begin
               contrib.seg_count     = SEG_W'(1);
               contrib.seg_length[0] = single_length;
               contrib.seg_log2[0]   = single_log2;
@@ -484,7 +483,7 @@ module hd_rate_source
 
   assign reader_start = cur_valid && phase == PH_START &&
                         ((cur_op == COP_MARK && (scan_needed || pass_needed)) ||
-                         (cur_op == COP_CODE && !one_beat && new_passes != '0));
+                         (cur_op == COP_CODE && !one_beat && contributes));
   // A whole or cut pass is read with the pass before it, whose end is the
   // cut's start.
   always_comb begin
@@ -823,7 +822,7 @@ module hd_rate_source
               end else if (pass_needed) begin
                 phase <= PH_SPLIT;
               end
-            end else if (cur_op == COP_CODE && !one_beat && new_passes != '0) begin
+            end else if (cur_op == COP_CODE && !one_beat && contributes) begin
               running    <= slot_empty(rec.sent_passes, rec.sent_bytes);
               pend_count <= '0;
               reads_done <= 1'b0;
