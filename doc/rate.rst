@@ -143,11 +143,24 @@ forms the trial contribution. A trial reads only the pass entries between
 the upper and the lower slot, four a clock, and stops at the first hull
 point below the threshold, because hull slopes fall along a block. The
 result goes into the trial slot. A block with an empty window is marked in
-one clock and reads no entry. On a code operation a contribution of one
+one clock and reads no entry. A block with a window is marked in the clock
+of its last group of entries, the first of which comes two clocks after
+its slots, except a candidate of fill step 1, which waits for its bound. On a code
+operation a contribution of one
 segment is sent in one beat from the trial slot alone. A contribution of
 several segments (terminate-all, bypass) reads its entries again from the
 committed end and sends the segment lengths four to a beat. A cut pass that
 ends a segment stays in the open segment.
+
+When a canonical walk ends, the walker sets up the first precinct again
+in the free bank while the coder drains, so the next canonical sweep of the
+layer starts its first marking walk at once. A sweep then costs about 25
+clocks beyond its operations: about 21 for the last packet's header to
+leave the coder, the clock in which the sweep total is taken, and the
+coder trial that opens the next sweep. The next sweep starts in
+the clock after that, while the slots change roles, because its first slot
+read comes two clocks later at the earliest. Only a kept fill trial holds
+it a clock more, because the tally keeps that trial's totals then.
 
 Every sweep except the commit sweep is a trial of the coder, so its tree
 updates are dropped with it. The sweep total is the sum over the packets of

@@ -202,9 +202,12 @@ module hd_rate_ctrl
   logic [BLOCK_W-1:0] cut_block;
   logic [  LEN_W-1:0] cut_start;
   assign last_layer = 5'(layer) + 1'b1 == layers;
+  // A sweep may start in the clock in which the slots change roles, because
+  // its first slot read comes two clocks later at the earliest. It waits for
+  // a kept fill trial, whose totals the tally takes in that clock.
   assign sweep_go    = (state inside {ST_BASE, ST_SEARCH, ST_HULL, ST_FIND, ST_WHOLE,
                                       ST_CUT_TRY, ST_COMMIT}) && !running && !sweep_done &&
-                       !keep_trial && !lower_trial && !fill_mark;
+                       !fill_mark;
   assign byte_req = state == ST_CUT_WAIT && !byte_asked;
   assign byte_block = cut_block;
   assign byte_offset = cut_start + count - 1'b1;

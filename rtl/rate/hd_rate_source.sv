@@ -475,11 +475,19 @@ module hd_rate_source
                   hi_slot.passes < rec.passes;
   end
 
-  // Without a window to scan, a block is marked in the clock its slots arrive.
-  assign mark_now = (phase == PH_MARK) || (phase == PH_START && !scan_needed && !pass_needed);
+  // Without a window to scan, a block is marked in the clock its slots
+  // arrive, and with one in the clock of its last group, unless fill step 1
+  // must first bound its move.
+  logic scan_mark;
+
+  assign scan_mark = phase == PH_SCAN && group_valid && step_finished &&
+                     !(sweep == SWEEP_FILL_HULL && step_accepted);
+  assign mark_now = (phase == PH_MARK) || (phase == PH_START && !scan_needed && !pass_needed) ||
+                    scan_mark;
   // The block tried takes its new point in the trial run of its packet.
   assign mark_result = cur_fill ? fill_result : (phase == PH_START) ? hi_slot :
-                       (sweep == SWEEP_FILL_HULL && !accept_now) ? hi_slot : result;
+                       (sweep == SWEEP_FILL_HULL && !accept_now) ? hi_slot :
+                       (phase == PH_SCAN && step_accepted) ? step_point : result;
 
   assign reader_start = cur_valid && phase == PH_START &&
                         ((cur_op == COP_MARK && (scan_needed || pass_needed)) ||

@@ -79,6 +79,9 @@ module hd_rate_walk
   logic          [PART_W-1:0] hand_bin;
   logic                       coded;
   logic          [      15:0] packet_after;
+  logic                       prime;
+  logic                       primed;
+  logic                       take_primed;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and precinct walk
@@ -296,8 +299,16 @@ module hd_rate_walk
   assign coded   = nonempty && run_q != RUN_SEARCH;
   assign walking = (state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK}) ||
                    (state == ST_OPENED && coded);
-  assign cn_start = (state == ST_CLEAR && walk.ready) ||
-                    (state == ST_IDLE && layer_start && !resuming && !tile_start);
+  // A canonical walk that ends sets up the first precinct again, so the
+  // next canonical walk of the layer takes it at once instead of waiting for
+  // its set-up. The layout walk does not, because the staged tile-part bin
+  // follows the layer, which changes before the first sweep.
+  assign prime = !use_iter && state == ST_PACKET &&
+                 ((ahead && !take_staged && !staging && !staged) || (!ahead && cn_done));
+  assign take_primed = state == ST_IDLE && layer_start && !resuming && !tile_start && primed &&
+                       !progression;
+  assign cn_start = (state == ST_CLEAR && walk.ready) || prime ||
+                    (state == ST_IDLE && layer_start && !resuming && !tile_start && !take_primed);
   assign walk.valid = walking ? inner.valid :
                       (state inside {ST_CLEAR, ST_OPEN, ST_CLOSE, ST_TRIAL});
   assign walk.op     = walking ? inner.op :
@@ -331,7 +342,12 @@ module hd_rate_walk
       staged_bin <= '0;
       hand_bin   <= '0;
     end else begin
-      if (cn_start) begin
+      if (prime) begin
+        ahead   <= 1'b1;
+        staging <= 1'b1;
+        staged  <= 1'b0;
+        taken   <= 1'b0;
+      end else if (cn_start) begin
         ahead   <= 1'b0;
         staging <= 1'b0;
         staged  <= 1'b0;
@@ -369,6 +385,16 @@ module hd_rate_walk
   // four clocks apart.
   always_ff @(posedge clk) begin
     packet_after <= packet + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      primed <= 1'b0;
+    end else if (prime) begin
+      primed <= 1'b1;
+    end else if (cn_start || tile_start || (state == ST_IDLE && layer_start)) begin
+      primed <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
