@@ -440,6 +440,9 @@ wrappers.
    * - Fill records, and pass counts while loading
      - 4,096 x 39 bits
      - ``hd_ram_1p``
+   * - Port B read beats (``hd_t2_fetch``)
+     - 64 x 128 bits
+     - ``hd_ram_2p``
    * - Coder nodes
      - as in the packet stage datasheet, section 6
      - ``hd_ram_1p``

@@ -74,7 +74,11 @@ module hd_rate
   logic [           4:0] beat_count;
   logic                  beat_last;
 
-  hd_t2_fetch u_fetch (
+  // The beats wait in a macro rather than in 4 kbit of flops.
+  hd_t2_fetch #(
+      .DEPTH(64),
+      .RAM  (1'b1)
+  ) u_fetch (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
