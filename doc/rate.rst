@@ -134,9 +134,11 @@ twice, a band beat a band in each walk, and two clocks of packet start and
 end, or three when no block contributes, besides the clocks in which the
 coder holds its ready low. After a packet too short to cover the next
 set-up, or where the component or resolution changes, the next marking walk
-waits for the rest of that set-up, which takes six clocks. The commit sweep, which walks the
-job's order, sets up each precinct after the packet before it ends, which
-costs about seven clocks more a packet.
+waits for the rest of that set-up, which takes six clocks. The commit
+sweep, which walks the job's order through ``hd_t2_iter``, looks ahead in
+the same way. The iterator moves on to the next packet of the layer while
+the packet in hand is walked, passing over the packets of other layers, and
+that packet is set up in the other bank.
 
 On a marking operation the source reads the block's record and slots and
 forms the trial contribution. A trial reads only the pass entries between

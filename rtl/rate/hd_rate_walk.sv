@@ -82,6 +82,11 @@ module hd_rate_walk
   logic                       prime;
   logic                       primed;
   logic                       take_primed;
+  // the iterator's next packet of the layer, or its end
+  logic                       iter_end;
+  logic                       iter_hit;
+  logic                       next_found;
+  logic                       next_none;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and precinct walk
@@ -216,7 +221,8 @@ module hd_rate_walk
       .one_layer(1'b1),
       .walk_layer(layer),
       .advance  (use_iter && iter_ready &&
-                 ((state == ST_PACKET && 4'(it_layer) != layer) || next_packet)),
+                 ((state == ST_PACKET && !ahead && 4'(it_layer) != layer) ||
+                  (next_packet && !ahead) || look_ahead || (staging && !iter_end && !iter_hit))),
       .ready(iter_ready),
       .done(iter_done),
       .it_comp(it_comp),
@@ -256,15 +262,22 @@ module hd_rate_walk
   assign redo = state == ST_CLOSE && walk.ready && run_q == RUN_SEARCH && found;
   assign next_packet = state == ST_CLOSE && walk.ready &&
                        (run_q == RUN_FULL || (run_q == RUN_SEARCH && !found));
-  assign cn_advance = (!use_iter && next_packet && !ahead) || look_ahead ||
+  assign cn_advance = (!use_iter && next_packet && !ahead) || (!use_iter && look_ahead) ||
                       (state == ST_LAYOUT_WALK && precinct_done);
+
+  assign iter_end   = iter_done || (iter_ready && (it_layer[4] || 4'(it_layer) > layer));
+  assign iter_hit   = iter_ready && !iter_end && 4'(it_layer) == layer;
+  assign next_found = use_iter ? iter_hit : cn_ready;
+  assign next_none  = use_iter ? iter_end : cn_done;
 
   // Once the packet in hand has its bands, the canonical walk moves on to the
   // next precinct and sets it up in the other bank, so the next packet starts
   // its marking walk as the packet in hand closes.
-  assign look_ahead  = !use_iter && !ahead && setup_idle &&
+  // The commit sweep looks ahead through the iterator in the same way,
+  // passing over the packets of other layers.
+  assign look_ahead  = !ahead && setup_idle && (!use_iter || iter_ready) &&
                        (state inside {ST_MARK_WALK, ST_OPEN, ST_OPENED, ST_CODE_WALK});
-  assign stage_setup = staging && cn_ready;
+  assign stage_setup = staging && next_found;
   // The bank is handed over while the packet end waits, once no redo or
   // trial can follow, so the handover does not wait on the source's ready.
   assign take_staged = ahead && staged && !taken && precinct_done &&
@@ -284,7 +297,7 @@ module hd_rate_walk
   // set-up
   assign precinct_start = (state == ST_LAYOUT && cn_ready) ||
                           (state == ST_PACKET && !use_iter && !ahead && cn_ready) ||
-                          (state == ST_PACKET && use_iter && iter_ready && 4'(it_layer) == layer);
+                          (state == ST_PACKET && use_iter && !ahead && iter_hit);
   // The code walk is set going as the packet start waits, and is dropped
   // if the packet turns out empty.
   assign precinct_replay = resuming || (state == ST_OPEN && precinct_done && run_q != RUN_SEARCH) ||
@@ -315,7 +328,9 @@ module hd_rate_walk
                        (state == ST_CLEAR) ? COP_CLEAR : (state == ST_OPEN) ? COP_OPEN :
                        (state == ST_TRIAL) ? COP_TRIAL : COP_CLOSE;
   assign inner.ready = walking && walk.ready;
-  assign packet_layer = use_iter ? it_layer : 5'(layer);
+  // Only packets of the layer in hand are walked, and the iterator may run
+  // ahead of the packet in hand.
+  assign packet_layer = 5'(layer);
   assign walk.width = inner.width;
   assign walk.height = inner.height;
   assign walk.base = inner.base;
@@ -355,9 +370,9 @@ module hd_rate_walk
       end else if (look_ahead) begin
         ahead   <= 1'b1;
         staging <= 1'b1;
-      end else if (staging && (cn_ready || cn_done)) begin
+      end else if (staging && (next_found || next_none)) begin
         staging <= 1'b0;
-        staged  <= cn_ready;
+        staged  <= next_found;
       end else if (move_staged || (ahead && !staging && !staged && state == ST_PACKET)) begin
         ahead  <= 1'b0;
         staged <= 1'b0;
@@ -458,7 +473,7 @@ module hd_rate_walk
         // Packets of other layers are passed over, and the walk ends after
         // the last packet of the layer.
         ST_PACKET: begin
-          if (!use_iter && ahead) begin
+          if (ahead) begin
             if (take_staged) begin
               state <= ST_MARK_WALK;
             end else if (!staging && !staged) begin
