@@ -11,7 +11,9 @@ set pdk $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
 read_lef $pdk/sg13g2_stdcell/lef/sg13g2_tech.lef
 read_lef $pdk/sg13g2_stdcell/lef/sg13g2_stdcell.lef
-foreach lef [lsort [glob $pdk/sg13g2_sram/lef/RM_IHPSG13_*_bm_bist.lef]] {
+# Every macro has one LEF, with the bit-mask name or without it (2P 64x22,
+# 2P 64x32, 1P 8192x32), so all are read.
+foreach lef [lsort [glob $pdk/sg13g2_sram/lef/RM_IHPSG13_*.lef]] {
   read_lef $lef
 }
 foreach lib $::env(TIMING_LIBS) {

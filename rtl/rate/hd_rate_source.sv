@@ -208,6 +208,7 @@ module hd_rate_source
 
   hd_rate_scan_e                         step_mode;
   logic          [PASS_W-1:0]            step_end;
+  logic          [PASS_W-1:0]            scan_end;
   hd_rate_slot_t                         running;
   hd_rate_slot_t                         step_next;
   logic                                  step_accepted;
@@ -513,7 +514,9 @@ module hd_rate_source
   assign group_take = (phase inside {PH_SCAN, PH_SPLIT} && group_valid) || consume;
 
   assign step_mode = (phase == PH_SEGMENTS) ? SCAN_ALL : mark_mode;
-  assign step_end = (phase == PH_SEGMENTS) ? trial_slot.passes : mark_end;
+  // A scan ends at a registered window end, so its last group marks the
+  // block without a path from the slot macros through the window step.
+  assign step_end = (phase == PH_SEGMENTS) ? trial_slot.passes : scan_end;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -738,6 +741,7 @@ module hd_rate_source
       body_sum        <= '0;
       running         <= '0;
       result          <= '0;
+      scan_end        <= '0;
       fill_found      <= 1'b0;
       fill_ordinal    <= '0;
       fill_block      <= '0;
@@ -823,6 +827,7 @@ module hd_rate_source
             if (cur_op == COP_MARK) begin
               running   <= hi_slot;
               result    <= hi_slot;
+              scan_end  <= mark_end;
               scan_logs <= '0;
               cand      <= 1'b0;
               if (scan_needed) begin
