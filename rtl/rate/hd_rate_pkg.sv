@@ -121,6 +121,20 @@ package hd_rate_pkg;
     return (bits > 5'(log2)) ? WIDTH_W'(bits - 5'(log2)) : '0;
   endfunction
 
+  // Largest length bits less floor(log2 p) of the segments of a
+  // contribution, the open one included
+  function automatic logic [WIDTH_W-1:0] contribution_width(input hd_rate_slot_t slot);
+    logic [PASS_W-1:0]  open_passes;
+    logic [WIDTH_W-1:0] width;
+    open_passes = slot.passes - slot.open_pass;
+    width       = slot.width;
+    if (slot.passes != slot.open_pass &&
+        segment_width(slot.length - slot.open_byte, open_passes) > width) begin
+      width = segment_width(slot.length - slot.open_byte, open_passes);
+    end
+    return width;
+  endfunction
+
   // Empty contribution that starts at a block's committed end
   function automatic hd_rate_slot_t slot_empty(input logic [PASS_W-1:0] passes,
                                                input logic [LEN_W-1:0] length);

@@ -272,7 +272,6 @@ module hd_rate_slots
   slot_store_t                  sent_slot;
   hd_rate_block_t               sent_base;
   hd_rate_slot_t                sent_point;
-  logic           [ PASS_W-1:0] sent_open_passes;
   logic           [WIDTH_W-1:0] sent_need;
   logic           [        4:0] sent_lblock;
 
@@ -292,18 +291,10 @@ module hd_rate_slots
     end
   end
 
-  // Lblock grows to the largest length bits less floor(log2 p) of the
-  // contribution's segments, the open one included.
   always_comb begin
-    sent_base        = widen_block(sent_rec);
-    sent_point       = widen_slot(sent_slot);
-    sent_open_passes = sent_point.passes - sent_point.open_pass;
-    sent_need        = sent_point.width;
-    if (sent_open_passes != '0 && segment_width(
-            sent_point.length - sent_point.open_byte, sent_open_passes
-        ) > sent_need) begin
-      sent_need = segment_width(sent_point.length - sent_point.open_byte, sent_open_passes);
-    end
+    sent_base   = widen_block(sent_rec);
+    sent_point  = widen_slot(sent_slot);
+    sent_need   = contribution_width(sent_point);
     sent_lblock = (5'(sent_need) > sent_base.lblock) ? 5'(sent_need) : sent_base.lblock;
   end
 

@@ -319,10 +319,7 @@ module hd_rate_source
     open_passes  = trial_slot.passes - trial_slot.open_pass;
     open_segment = trial_slot.passes != trial_slot.open_pass;
     open_length  = trial_slot.length - trial_slot.open_byte;
-    need         = trial_slot.width;
-    if (open_segment && segment_width(open_length, open_passes) > need) begin
-      need = segment_width(open_length, open_passes);
-    end
+    need         = contribution_width(trial_slot);
 
     // A single segment is either the open one or one closed at the end, and
     // runs from the committed end in both cases.
