@@ -511,9 +511,10 @@ module hd_rate_source
   assign group_take = (phase inside {PH_SCAN, PH_SPLIT} && group_valid) || consume;
 
   assign step_mode = (phase == PH_SEGMENTS) ? SCAN_ALL : mark_mode;
-  // A scan ends at a registered window end, so its last group marks the
-  // block without a path from the slot macros through the window step.
-  assign step_end = (phase == PH_SEGMENTS) ? trial_slot.passes : scan_end;
+  // The window end is registered as the operation starts, so the last group
+  // of a scan marks the block without a path from the slot macros through
+  // the window step.
+  assign step_end = scan_end;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -834,6 +835,7 @@ module hd_rate_source
               end
             end else if (cur_op == COP_CODE && !one_beat && contributes) begin
               running    <= slot_empty(rec.sent_passes, rec.sent_bytes);
+              scan_end   <= trial_slot.passes;
               pend_count <= '0;
               reads_done <= 1'b0;
               beat_sent  <= 1'b0;
