@@ -508,7 +508,9 @@ The state of the parts of the stage in this build is listed below.
        up during the packet before it, and a packet costs its blocks twice
        (marking and code walk), its band beats twice and two or three
        clocks (section 1.3). The commit sweep walks the job's order through
-       ``hd_t2_iter`` for the order of the fill records
+       ``hd_t2_iter`` for the order of the fill records, with the same look
+       ahead, and a canonical walk that ends sets up the first precinct for
+       the next one
    * - Bounded fill steps (stage b)
      - Built: fill step 1 is one full sweep a round with the byte bound,
        coded at the round's choices as its exact check, up to eight rounds,
@@ -530,10 +532,21 @@ The state of the parts of the stage in this build is listed below.
        its first code beat, and a band beat before each band's blocks, so a
        packet is walked twice with its band beats in each walk
    * - Timing at 64 MHz, slow corner
-     - Met before placement with 0.529 ns of setup slack (215,504 cells,
-       34,063 flops, ``make synth U=rate``), on a path from a slot macro to
-       the write data of the block records. Hold slack before placement is
-       -0.713 ns.
+     - Met before placement with 0.728 ns of setup slack (``make synth
+       U=rate``), on a path from a slot macro through the source to the
+       input stage of the coder. Hold slack before placement is -0.878 ns
+   * - Macro area
+     - 9.32 mm² against the 8 mm² budget (``make memories``). The coder's
+       node memories hold 2.91 mm² of it, the slots 3.17 mm² and the pass
+       cache 1.12 mm²
+   * - Logic size
+     - 214,436 cells and 33,039 flops (``make synth U=rate``) against the
+       budget of 90,000 cells and 15,000 flops. The header coder of the
+       packet stage holds 92,305 cells and 12,411 flops of it, and
+       ``hd_t2_geom`` 27,859 cells and 8,031 flops. The largest tables in
+       flops of the rate stage's own modules have 16 entries (tile-part
+       bytes, bin bytes, the tally's queue of packet bodies), each below
+       1 kbit
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
      - Not measured, because ``make perf`` has no such tile yet
 
