@@ -53,7 +53,8 @@ every pass. The modules of the stage are listed below.
 -----------
 
 The loader reads every block summary and keeps the pass count, the zero
-bit-planes and the block's first index in the pass cache. When the tile
+bit-planes and the block's first index in the pass cache in its block
+record. When the tile
 holds at most 8,192 passes, the pass entries follow into the cache, two a
 beat. Otherwise each window is read from the tile slot when it is needed,
 at two passes a beat. The walker then clears the coder's tag trees and sends
@@ -133,20 +134,35 @@ twice, a band beat a band in each walk, and two clocks of packet start and
 end, or three when no block contributes, besides the clocks in which the
 coder holds its ready low. After a packet too short to cover the next
 set-up, or where the component or resolution changes, the next marking walk
-waits for the rest of that set-up, which takes six clocks. The commit sweep, which walks the
-job's order, sets up each precinct after the packet before it ends, which
-costs about seven clocks more a packet.
+waits for the rest of that set-up, which takes six clocks. The commit
+sweep, which walks the job's order through ``hd_t2_iter``, looks ahead in
+the same way. The iterator moves on to the next packet of the layer while
+the packet in hand is walked, passing over the packets of other layers, and
+that packet is set up in the other bank.
 
 On a marking operation the source reads the block's record and slots and
 forms the trial contribution. A trial reads only the pass entries between
 the upper and the lower slot, four a clock, and stops at the first hull
 point below the threshold, because hull slopes fall along a block. The
 result goes into the trial slot. A block with an empty window is marked in
-one clock and reads no entry. On a code operation a contribution of one
+one clock and reads no entry. A block with a window is marked in the clock
+of its last group of entries, the first of which comes two clocks after
+its slots, except a candidate of fill step 1, which waits for its bound. On a code
+operation a contribution of one
 segment is sent in one beat from the trial slot alone. A contribution of
 several segments (terminate-all, bypass) reads its entries again from the
 committed end and sends the segment lengths four to a beat. A cut pass that
 ends a segment stays in the open segment.
+
+When a canonical walk ends, the walker sets up the first precinct again
+in the free bank while the coder drains, so the next canonical sweep of the
+layer starts its first marking walk at once. A sweep then costs about 25
+clocks beyond its operations: about 21 for the last packet's header to
+leave the coder, the clock in which the sweep total is taken, and the
+coder trial that opens the next sweep. The next sweep starts in
+the clock after that, while the slots change roles, because its first slot
+read comes two clocks later at the earliest. Only a kept fill trial holds
+it a clock more, because the tally keeps that trial's totals then.
 
 Every sweep except the commit sweep is a trial of the coder, so its tree
 updates are dropped with it. The sweep total is the sum over the packets of
@@ -412,7 +428,7 @@ wrappers.
      - Size
      - Wrapper
    * - Pass cache
-     - 4 x 2,048 x 64 bits
+     - 4 x 2,048 x 32 bits
      - ``hd_ram_1p``
    * - Block records
      - 4,096 x 56 bits
@@ -423,12 +439,12 @@ wrappers.
    * - Fill marks
      - 4,096 x 5 bits
      - ``hd_ram_banked``
-   * - Pass counts for loading
-     - 4,096 x 8 bits
-     - ``hd_ram_2p``
-   * - Fill records
+   * - Fill records, and pass counts while loading
      - 4,096 x 39 bits
      - ``hd_ram_1p``
+   * - Port B read beats (``hd_t2_fetch``)
+     - 64 x 128 bits
+     - ``hd_ram_2p``
    * - Coder nodes
      - as in the packet stage datasheet, section 6
      - ``hd_ram_1p``
@@ -448,6 +464,16 @@ blocks of one parity meet a queue twice before it drains. The preparation
 pass reads block k while it writes block k - 1, so it never waits.
 ``hd_ram_banked_chk`` asserts that no write finds its queue full.
 
+The banks of the block records, the slots and the fill marks are built from
+macros of at most 1,024 words (``DEPTH_MAX``), in two rows, because the
+source decides on the read data in the clock in which it arrives, and a
+2,048-word macro delivers it about 1.7 ns later at the slow corner. This
+costs 0.29 mm² of macro area. Only layout, marking and code operations read
+the records and slots. The record of a committed block is written a clock
+after its code operation, with its new Lblock formed from the registered
+record and trial slot, and ``hd_rate_slots_chk`` asserts that no operation
+reads that block in the clock of the write.
+
 Lengths and byte counts are stored in 15 bits, because a block's bytes
 never pass its code-byte area, at most 31,168 bytes (encoder specification,
 section 9). ``hd_rate_slots_chk`` and ``hd_rate_records_chk`` assert that
@@ -455,7 +481,14 @@ no stored length loses a bit.
 
 The commit sweep writes every fill record before the offer reads the first,
 so the fill records share one port. ``hd_rate_records_chk`` asserts that
-a read and a write never meet.
+a read and a write never meet. The loader keeps each block's pass count in
+the same memory, at the block index, between the summaries and the pass
+entry requests, because no fill record is held while a tile loads.
+
+A pass entry is cached in 32 bits: the slope, the segment bit and 15 length
+bits. The hull bit is read back as a slope other than 0, which holds for
+every pass table (encoder specification, section 8.4). ``hd_rate_chk``
+asserts that every entry written to the cache has that form.
 
 5. Build State
 ==============
@@ -475,7 +508,9 @@ The state of the parts of the stage in this build is listed below.
        up during the packet before it, and a packet costs its blocks twice
        (marking and code walk), its band beats twice and two or three
        clocks (section 1.3). The commit sweep walks the job's order through
-       ``hd_t2_iter`` for the order of the fill records
+       ``hd_t2_iter`` for the order of the fill records, with the same look
+       ahead, and a canonical walk that ends sets up the first precinct for
+       the next one
    * - Bounded fill steps (stage b)
      - Built: fill step 1 is one full sweep a round with the byte bound,
        coded at the round's choices as its exact check, up to eight rounds,
@@ -497,10 +532,21 @@ The state of the parts of the stage in this build is listed below.
        its first code beat, and a band beat before each band's blocks, so a
        packet is walked twice with its band beats in each walk
    * - Timing at 64 MHz, slow corner
-     - Met before placement with 0.529 ns of setup slack (215,504 cells,
-       34,063 flops, ``make synth U=rate``), on a path from a slot macro to
-       the write data of the block records. Hold slack before placement is
-       -0.713 ns.
+     - Met before placement with 0.728 ns of setup slack (``make synth
+       U=rate``), on a path from a slot macro through the source to the
+       input stage of the coder. Hold slack before placement is -0.878 ns
+   * - Macro area
+     - 9.32 mm² against the 8 mm² budget (``make memories``). The coder's
+       node memories hold 2.91 mm² of it, the slots 3.17 mm² and the pass
+       cache 1.12 mm²
+   * - Logic size
+     - 214,436 cells and 33,039 flops (``make synth U=rate``) against the
+       budget of 90,000 cells and 15,000 flops. The header coder of the
+       packet stage holds 92,305 cells and 12,411 flops of it, and
+       ``hd_t2_geom`` 27,859 cells and 8,031 flops. The largest tables in
+       flops of the rate stage's own modules have 16 entries (tile-part
+       bytes, bin bytes, the tally's queue of packet bodies), each below
+       1 kbit
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
      - Not measured, because ``make perf`` has no such tile yet
 

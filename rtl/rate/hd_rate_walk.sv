@@ -79,6 +79,14 @@ module hd_rate_walk
   logic          [PART_W-1:0] hand_bin;
   logic                       coded;
   logic          [      15:0] packet_after;
+  logic                       prime;
+  logic                       primed;
+  logic                       take_primed;
+  // the iterator's next packet of the layer, or its end
+  logic                       iter_end;
+  logic                       iter_hit;
+  logic                       next_found;
+  logic                       next_none;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and precinct walk
@@ -213,7 +221,8 @@ module hd_rate_walk
       .one_layer(1'b1),
       .walk_layer(layer),
       .advance  (use_iter && iter_ready &&
-                 ((state == ST_PACKET && 4'(it_layer) != layer) || next_packet)),
+                 ((state == ST_PACKET && !ahead && 4'(it_layer) != layer) ||
+                  (next_packet && !ahead) || look_ahead || (staging && !iter_end && !iter_hit))),
       .ready(iter_ready),
       .done(iter_done),
       .it_comp(it_comp),
@@ -253,15 +262,22 @@ module hd_rate_walk
   assign redo = state == ST_CLOSE && walk.ready && run_q == RUN_SEARCH && found;
   assign next_packet = state == ST_CLOSE && walk.ready &&
                        (run_q == RUN_FULL || (run_q == RUN_SEARCH && !found));
-  assign cn_advance = (!use_iter && next_packet && !ahead) || look_ahead ||
+  assign cn_advance = (!use_iter && next_packet && !ahead) || (!use_iter && look_ahead) ||
                       (state == ST_LAYOUT_WALK && precinct_done);
+
+  assign iter_end   = iter_done || (iter_ready && (it_layer[4] || 4'(it_layer) > layer));
+  assign iter_hit   = iter_ready && !iter_end && 4'(it_layer) == layer;
+  assign next_found = use_iter ? iter_hit : cn_ready;
+  assign next_none  = use_iter ? iter_end : cn_done;
 
   // Once the packet in hand has its bands, the canonical walk moves on to the
   // next precinct and sets it up in the other bank, so the next packet starts
   // its marking walk as the packet in hand closes.
-  assign look_ahead  = !use_iter && !ahead && setup_idle &&
+  // The commit sweep looks ahead through the iterator in the same way,
+  // passing over the packets of other layers.
+  assign look_ahead  = !ahead && setup_idle && (!use_iter || iter_ready) &&
                        (state inside {ST_MARK_WALK, ST_OPEN, ST_OPENED, ST_CODE_WALK});
-  assign stage_setup = staging && cn_ready;
+  assign stage_setup = staging && next_found;
   // The bank is handed over while the packet end waits, once no redo or
   // trial can follow, so the handover does not wait on the source's ready.
   assign take_staged = ahead && staged && !taken && precinct_done &&
@@ -281,7 +297,7 @@ module hd_rate_walk
   // set-up
   assign precinct_start = (state == ST_LAYOUT && cn_ready) ||
                           (state == ST_PACKET && !use_iter && !ahead && cn_ready) ||
-                          (state == ST_PACKET && use_iter && iter_ready && 4'(it_layer) == layer);
+                          (state == ST_PACKET && use_iter && !ahead && iter_hit);
   // The code walk is set going as the packet start waits, and is dropped
   // if the packet turns out empty.
   assign precinct_replay = resuming || (state == ST_OPEN && precinct_done && run_q != RUN_SEARCH) ||
@@ -296,15 +312,25 @@ module hd_rate_walk
   assign coded   = nonempty && run_q != RUN_SEARCH;
   assign walking = (state inside {ST_LAYOUT_WALK, ST_MARK_WALK, ST_CODE_WALK}) ||
                    (state == ST_OPENED && coded);
-  assign cn_start = (state == ST_CLEAR && walk.ready) ||
-                    (state == ST_IDLE && layer_start && !resuming && !tile_start);
+  // A canonical walk that ends sets up the first precinct again, so the
+  // next canonical walk of the layer takes it at once instead of waiting for
+  // its set-up. The layout walk does not, because the staged tile-part bin
+  // follows the layer, which changes before the first sweep.
+  assign prime = !use_iter && state == ST_PACKET &&
+                 ((ahead && !take_staged && !staging && !staged) || (!ahead && cn_done));
+  assign take_primed = state == ST_IDLE && layer_start && !resuming && !tile_start && primed &&
+                       !progression;
+  assign cn_start = (state == ST_CLEAR && walk.ready) || prime ||
+                    (state == ST_IDLE && layer_start && !resuming && !tile_start && !take_primed);
   assign walk.valid = walking ? inner.valid :
                       (state inside {ST_CLEAR, ST_OPEN, ST_CLOSE, ST_TRIAL});
   assign walk.op     = walking ? inner.op :
                        (state == ST_CLEAR) ? COP_CLEAR : (state == ST_OPEN) ? COP_OPEN :
                        (state == ST_TRIAL) ? COP_TRIAL : COP_CLOSE;
   assign inner.ready = walking && walk.ready;
-  assign packet_layer = use_iter ? it_layer : 5'(layer);
+  // Only packets of the layer in hand are walked, and the iterator may run
+  // ahead of the packet in hand.
+  assign packet_layer = 5'(layer);
   assign walk.width = inner.width;
   assign walk.height = inner.height;
   assign walk.base = inner.base;
@@ -331,7 +357,12 @@ module hd_rate_walk
       staged_bin <= '0;
       hand_bin   <= '0;
     end else begin
-      if (cn_start) begin
+      if (prime) begin
+        ahead   <= 1'b1;
+        staging <= 1'b1;
+        staged  <= 1'b0;
+        taken   <= 1'b0;
+      end else if (cn_start) begin
         ahead   <= 1'b0;
         staging <= 1'b0;
         staged  <= 1'b0;
@@ -339,9 +370,9 @@ module hd_rate_walk
       end else if (look_ahead) begin
         ahead   <= 1'b1;
         staging <= 1'b1;
-      end else if (staging && (cn_ready || cn_done)) begin
+      end else if (staging && (next_found || next_none)) begin
         staging <= 1'b0;
-        staged  <= cn_ready;
+        staged  <= next_found;
       end else if (move_staged || (ahead && !staging && !staged && state == ST_PACKET)) begin
         ahead  <= 1'b0;
         staged <= 1'b0;
@@ -369,6 +400,16 @@ module hd_rate_walk
   // four clocks apart.
   always_ff @(posedge clk) begin
     packet_after <= packet + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      primed <= 1'b0;
+    end else if (prime) begin
+      primed <= 1'b1;
+    end else if (cn_start || tile_start || (state == ST_IDLE && layer_start)) begin
+      primed <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -432,7 +473,7 @@ module hd_rate_walk
         // Packets of other layers are passed over, and the walk ends after
         // the last packet of the layer.
         ST_PACKET: begin
-          if (!use_iter && ahead) begin
+          if (ahead) begin
             if (take_staged) begin
               state <= ST_MARK_WALK;
             end else if (!staging && !staged) begin
