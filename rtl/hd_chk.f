@@ -20,6 +20,7 @@ rtl/chk/hd_mq_code_chk.sv
 rtl/chk/hd_rdhull_chk.sv
 rtl/chk/hd_lane_wr_chk.sv
 rtl/chk/hd_lane_chk.sv
+rtl/chk/hd_lane_perf_chk.sv
 rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_perf_chk.sv
 rtl/chk/hd_t2_chk.sv

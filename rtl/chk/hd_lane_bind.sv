@@ -52,3 +52,38 @@ bind hd_lane hd_lane_chk u_hd_lane_chk (
     .done_take    (done_take),
     .hull_ready   (hull_ready)
 );
+
+bind hd_lane hd_lane_perf_chk #(
+    .LANE_ID(LANE_ID)
+) u_hd_lane_perf_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .busy         (ctl.busy),
+    .mq_active    (ctl.mq_active),
+    .sym_valid    (symbols.valid),
+    .sym_ready    (symbols.ready),
+    .sym_op       (symbols.sym.op),
+    .blk_state    (u_bpc.state),
+    .drain_sel    (u_bpc.drain_sel),
+    .drain_plane  (u_bpc.drain_plane),
+    .drain_active (u_bpc.drain_active),
+    .engine_state ({u_bpc.g_pass[2].u_pass.state, u_bpc.g_pass[1].u_pass.state,
+                    u_bpc.g_pass[0].u_pass.state}),
+    .engine_plane ({u_bpc.g_pass[2].u_pass.plane, u_bpc.g_pass[1].u_pass.plane,
+                    u_bpc.g_pass[0].u_pass.plane}),
+    .rd_req       (u_bpc.rd_req),
+    .rd_grant     (u_bpc.rd_grant),
+    .load_waiting ({|{u_bpc.g_pass[2].u_pass.load_pending, u_bpc.g_pass[2].u_pass.preload_pending},
+                    |{u_bpc.g_pass[1].u_pass.load_pending, u_bpc.g_pass[1].u_pass.preload_pending},
+                    |{u_bpc.g_pass[0].u_pass.load_pending, u_bpc.g_pass[0].u_pass.preload_pending}}),
+    .load_inflight({|{u_bpc.g_pass[2].u_pass.load_inflight, u_bpc.g_pass[2].u_pass.preload_inflight},
+                    |{u_bpc.g_pass[1].u_pass.load_inflight, u_bpc.g_pass[1].u_pass.preload_inflight},
+                    |{u_bpc.g_pass[0].u_pass.load_inflight, u_bpc.g_pass[0].u_pass.preload_inflight}}),
+    .emitting     ({u_bpc.g_pass[2].u_pass.push_column, u_bpc.g_pass[1].u_pass.push_column,
+                    u_bpc.g_pass[0].u_pass.push_column}),
+    .column_go    ({u_bpc.g_pass[2].u_pass.column_go, u_bpc.g_pass[1].u_pass.column_go,
+                    u_bpc.g_pass[0].u_pass.column_go}),
+    .push_valid   (u_bpc.push_valid),
+    .push_ready   (u_bpc.push_ready)
+);

@@ -32,6 +32,7 @@ rtl/chk/hd_rdhull_chk.sv
 rtl/chk/hd_rdhull_bind.sv
 rtl/chk/hd_lane_wr_chk.sv
 rtl/chk/hd_lane_chk.sv
+rtl/chk/hd_lane_perf_chk.sv
 rtl/chk/hd_lane_bind.sv
 dv/model/hd_model_pkg.sv
 dv/unit/lane_tb/lane_tb_sys_if.sv
