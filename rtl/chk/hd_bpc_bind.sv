@@ -44,7 +44,7 @@ bind hd_bpc_pass hd_bpc_pass_chk #(
     .width      (width),
     .read_go    (|rd_grant),
     .read_next  (preload_slot),
-    .read_group (preload_slot ? 8'd0 : load_target),
+    .read_group (preload_slot ? 8'd0 : read_group),
     .progress   (progress),
     .lead_sig   (lead_sig),
     .lead_ref   (lead_ref),

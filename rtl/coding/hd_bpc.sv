@@ -188,6 +188,7 @@ module hd_bpc
   logic             [ PASSES-1:0]                            engine_dist_ready;
   hd_dist_t         [ PASSES-1:0]                            engine_dist;
   logic             [PLANE_W-1:0]                            next_plane;
+  logic             [        1:0]                            rotate;
 
   for (genvar e = 0; e < PASSES; e++) begin : g_pass
     hd_bpc_pass #(
@@ -242,17 +243,25 @@ module hd_bpc
   // Summary read arbiter
   // ---------------------------------------------------------------------------
 
+  // The drained pass comes first, as at the banks, so a pass running ahead
+  // through empty stripes does not hold back the one the MQ coder waits for.
   always_comb begin
+    logic [PASSES-1:0] turned;
+    logic [       1:0] winner;
     sum_grant   = '0;
     sum_rd_en   = 1'b0;
     sum_rd_addr = '0;
-    for (int e = PASSES - 1; e >= 0; e--) begin
-      if (sum_req[e]) begin
-        sum_grant = '0;
-        sum_grant[e] = 1'b1;
-        sum_rd_en = 1'b1;
-        sum_rd_addr = SUMMARY_AW'((32'(sum_stripe[e]) << PART_W) | 32'(sum_part[e]));
-      end
+    winner      = '0;
+    for (int k = 0; k < PASSES; k++) begin
+      turned[k] = sum_req[(k+int'(rotate))%PASSES];
+    end
+    for (int k = PASSES - 1; k >= 0; k--) begin
+      if (turned[k]) winner = 2'((k + int'(rotate)) % PASSES);
+    end
+    if (turned != '0) begin
+      sum_grant[winner] = 1'b1;
+      sum_rd_en         = 1'b1;
+      sum_rd_addr       = SUMMARY_AW'((32'(sum_stripe[winner]) << PART_W) | 32'(sum_part[winner]));
     end
   end
 
@@ -260,11 +269,11 @@ module hd_bpc
   // Bank arbiter
   // ---------------------------------------------------------------------------
 
-  // Each bank serves one row request a clock. The first pass in the rotating
-  // order wins, so no pass waits more than two clocks for a free bank.
+  // Each bank serves one row request a clock. The pass whose queue is being
+  // drained comes first and the others follow in pass order, because only
+  // that pass can leave the MQ coder without a symbol.
   localparam int unsigned REQUESTS = PASSES * WIN_ROWS;
 
-  logic [      1:0]              rotate;
   logic [BANKS-1:0]              bank_write;
   logic [BANKS-1:0]              bank_read;
   logic [BANKS-1:0][ENTRY_W-1:0] bank_entry;
@@ -300,13 +309,6 @@ module hd_bpc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      rotate <= '0;
-    end else begin
-      rotate <= (rotate == 2'(PASSES - 1)) ? '0 : rotate + 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Summary scan
@@ -502,6 +504,7 @@ module hd_bpc
 
   logic    [PASSES-1:0]                  queue_valid;
   logic    [PASSES-1:0]                  queue_ready;
+  logic    [PASSES-1:0]                  bypass;
   hd_sym_t [PASSES-1:0]                  queue_sym;
   // Queue levels are not needed, because in_ready already flags a full queue.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -516,7 +519,7 @@ module hd_bpc
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (flush),
-        .in_valid (push_valid[e]),
+        .in_valid (push_valid[e] && !bypass[e]),
         .in_ready (push_ready[e]),
         .in_data  (push_sym[e]),
         .out_valid(queue_valid[e]),
@@ -534,19 +537,28 @@ module hd_bpc
   logic    [PLANE_W-1:0] dist_plane;
   logic                  dist_active;
 
+  assign rotate = (drain_sel == SEL_END) ? 2'd0 : 2'(drain_sel);
+
+  // A symbol pushed into the drained queue while it is empty goes to the MQ
+  // coder in the same clock, and enters the queue only if it is not taken.
   always_comb begin
     sym.valid   = 1'b0;
     sym.sym     = '0;
     sym.sym.op  = SYM_BLOCK_END;
     queue_ready = '0;
+    bypass      = '0;
     // the zero bit-plane report leads the first symbol by a clock
     if (drain_active && !zero_planes_valid) begin
       if (drain_sel == SEL_END) begin
         sym.valid = 1'b1;
-      end else begin
-        sym.valid              = queue_valid[drain_sel];
+      end else if (queue_valid[drain_sel]) begin
+        sym.valid              = 1'b1;
         sym.sym                = queue_sym[drain_sel];
         queue_ready[drain_sel] = sym.ready;
+      end else begin
+        sym.valid         = push_valid[drain_sel];
+        sym.sym           = push_sym[drain_sel];
+        bypass[drain_sel] = sym.ready;
       end
     end
   end

@@ -118,7 +118,10 @@ module hd_bpc_pass
   logic                                        mark_new;
   logic                                        run_step;
   state_e                                      stripe_state;
-  logic                                        load_busy;
+  logic                                        find_go;
+  logic                                        right_landing;
+  logic                                        window_shift;
+  logic                                        leave_direct;
   logic                                        column_go;
   logic                                        column_new_sig;
 
@@ -127,7 +130,6 @@ module hd_bpc_pass
   logic           [         2:0][WIN_ROWS-1:0] load_pending;
   logic           [         2:0][WIN_ROWS-1:0] load_inflight;
   logic           [         2:0][         7:0] load_group;
-  logic           [         1:0]               load_slot;
   logic           [WIN_ROWS-1:0][  BANK_W-1:0] inflight_bank;
 
   // first group of the next stripe, loaded into the right slot
@@ -135,14 +137,13 @@ module hd_bpc_pass
   logic           [WIN_ROWS-1:0]               preload_inflight;
   logic                                        preload_issued;
   logic                                        preload_start;
+  logic                                        preload_early;
   logic                                        preload_done;
   logic                                        preload_enter;
   logic                                        preload_step;
   logic                                        need_first_next;
   logic                                        last_group;
 
-  logic                                        eta_first_write;
-  logic           [         7:0]               eta_last_group;
 
   // ---------------------------------------------------------------------------
   // Pass attributes
@@ -178,6 +179,11 @@ module hd_bpc_pass
     progress.column  = commit_column;
   end
 
+
+  // load order of the window slots: centre, left, right
+  function automatic logic [1:0] slot_rank(input logic [1:0] slot);
+    return (slot == 2'(SLOT_C)) ? 2'd0 : (slot == 2'(SLOT_L)) ? 2'd1 : 2'd2;
+  endfunction
 
   // reads of a group wait until every visited flag they cover is final
   function automatic logic read_allowed(input logic [7:0] at_stripe, input logic [7:0] index);
@@ -231,8 +237,8 @@ module hd_bpc_pass
   );
 
   assign plane_start = (state == ST_IDLE) && start_valid;
-  assign stripe_step = run_step ||
-      ((state == ST_FIND) && !load_busy && !next_found && (stripe + 1'b1 < stripes));
+  assign stripe_step = run_step || (((state == ST_FIND) || leave_direct) && find_go && !next_found &&
+      (stripe + 1'b1 < stripes));
   assign take_here = fetched && ((state == ST_WAIT_HERE) || (stripe_step && KIND != PASS_SIG));
   assign take_below = fetched && ((state == ST_WAIT_BELOW) ||
       (stripe_step && KIND == PASS_SIG && stripe + 8'd2 < stripes));
@@ -242,31 +248,62 @@ module hd_bpc_pass
   // Window loads
   // ---------------------------------------------------------------------------
 
-  logic [WIN_ROWS-1:0] row_request;
-  logic [WIN_ROWS-1:0] rows_inside;
-  logic [WIN_ROWS-1:0] rows_inside_next;
-  logic [         7:0] load_target;
-  logic                load_ok;
-  logic                preload_ok;
-  logic                preload_slot;
+  logic [WIN_ROWS-1:0]      row_request;
+  logic [WIN_ROWS-1:0]      rows_inside;
+  logic [WIN_ROWS-1:0]      rows_inside_next;
+  logic [         2:0]      slot_ok;
+  logic [WIN_ROWS-1:0][1:0] row_slot;
+  logic [WIN_ROWS-1:0][7:0] row_group;
+  logic [         7:0]      read_group;
+  logic                     preload_ok;
+  logic                     preload_slot;
 
-  // A preload read in flight holds a stripe step, because its capture would
-  // land in the window of the next stripe. One still pending is dropped.
-  assign load_busy = |load_pending || |load_inflight || |preload_inflight;
+  // Reads not yet issued are dropped when the window is left, and a read in
+  // flight lands in the clock of the step, before the window is replaced.
+  // Only a step by one group waits, for the right slot that it keeps.
+  assign find_go = !(window_valid && next_found && next_group == group + 1'b1) || right_landing;
 
+  // The right slot can move to the centre once its stripe rows have landed,
+  // which its columns to code are found from. Its rows above and below may
+  // still be in flight and land in the centre in the clock of the step.
+  assign right_landing = (load_pending[SLOT_R] == '0) && (load_inflight[SLOT_R][4:1] == '0);
+  assign window_shift  = ((state == ST_RUN) && column_go && step_on) ||
+      ((state == ST_FIND) && find_go && next_found && window_valid && next_group == group + 1'b1);
+
+  // Each window row is read for the first slot that waits for it, in the
+  // order centre, left, right, so the slots' reads overlap in the banks.
   always_comb begin
-    load_slot = 2'(SLOT_C);
-    if (load_pending[SLOT_C] != '0) begin
-      load_slot = 2'(SLOT_C);
-    end else if (load_pending[SLOT_L] != '0) begin
-      load_slot = 2'(SLOT_L);
-    end else begin
-      load_slot = 2'(SLOT_R);
+    for (int x = 0; x < 3; x++) begin
+      slot_ok[x] = read_allowed(stripe, load_group[x]);
+    end
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      row_slot[r] = 2'(SLOT_C);
+      if (load_pending[SLOT_C][r] && slot_ok[SLOT_C]) begin
+        row_slot[r] = 2'(SLOT_C);
+      end else if (load_pending[SLOT_L][r] && slot_ok[SLOT_L]) begin
+        row_slot[r] = 2'(SLOT_L);
+      end else if (load_pending[SLOT_R][r] && slot_ok[SLOT_R]) begin
+        row_slot[r] = 2'(SLOT_R);
+      end
+      row_group[r] = load_group[row_slot[r]];
     end
   end
 
-  assign load_target = load_group[load_slot];
-  assign load_ok     = read_allowed(stripe, load_target);
+  // A row of a later slot waits while an earlier slot reads its bank, so
+  // the centre group lands first.
+  logic [WIN_ROWS-1:0] row_yield;
+
+  always_comb begin
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      row_yield[r] = 1'b0;
+      for (int q = 0; q < WIN_ROWS; q++) begin
+        if (q != r && load_pending[row_slot[q]][q] && slot_ok[row_slot[q]] &&
+            slot_rank(row_slot[q]) < slot_rank(row_slot[r]) && rd_bank[q] == rd_bank[r]) begin
+          row_yield[r] = 1'b1;
+        end
+      end
+    end
+  end
 
   // The preload of the next stripe's first group is gated by the rule of that
   // stripe, so at minimum lag it waits for the pass ahead and is not taken.
@@ -282,14 +319,24 @@ module hd_bpc_pass
         row  = row + 10'd4;
         beat = 10'(row) << row_shift;
       end else begin
-        beat = (10'(row) << row_shift) | 10'(load_target);
+        beat = (10'(row) << row_shift) | 10'(row_group[r]);
       end
       rd_bank[r]  = bank_of(beat);
       rd_entry[r] = ENTRY_W'(beat >> BANK_W);
       if (preload_slot) begin
         row_request[r] = preload_pending[r] && preload_ok;
       end else begin
-        row_request[r] = load_pending[load_slot][r] && load_ok;
+        row_request[r] = load_pending[row_slot[r]][r] && slot_ok[row_slot[r]] && !row_yield[r];
+      end
+    end
+  end
+
+  // highest group read in this clock, for the lag checker
+  always_comb begin
+    read_group = '0;
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      if (rd_grant[r] && row_group[r] > read_group) begin
+        read_group = row_group[r];
       end
     end
   end
@@ -310,9 +357,9 @@ module hd_bpc_pass
   // The right slot of the last group holds no neighbour, so it takes the
   // preload while the last columns of the stripe are coded.
   assign last_group    = (group + 1'b1 >= groups);
-  assign preload_start = (state == ST_RUN) && window_valid && last_group &&
+  assign preload_start = (state == ST_RUN) && (preload_early || (window_valid && last_group &&
       (stripe + 1'b1 < stripes) && !preload_issued && (load_pending[SLOT_R] == '0) &&
-      (load_inflight[SLOT_R] == '0);
+      (load_inflight[SLOT_R] == '0)));
   assign preload_done = preload_issued && (preload_pending == '0) && (preload_inflight == '0);
   assign preload_enter = preload_done && need_first_next && (stripe_state == ST_FIND);
   assign preload_step  = stripe_step && preload_enter;
@@ -465,13 +512,27 @@ module hd_bpc_pass
   logic step_on;
 
   // New significance of this column is left to the search, to keep the
-  // significance chain off the window shift.
-  assign step_on = last_in_group && (column_pick == 2'd3) && (group + 1'b1 < groups) && need_next;
+  // significance chain off the window shift. A group left before its fourth
+  // column steps on once the right slot has landed.
+  assign step_on = last_in_group && (group + 1'b1 < groups) && need_next && right_landing;
+
+  // A group left for a later one that is not next to it, or for the next
+  // stripe, is left without a search clock. The significance pass searches
+  // after a column with new significance, which changes the groups to visit.
+  assign leave_direct = (state == ST_RUN) && find_go &&
+      (group_done || (column_go && last_in_group && !step_on && !run_step)) &&
+      !(KIND == PASS_SIG && column_go && column_new_sig) &&
+      (next_found ? (next_group != group + 1'b1) : (stripe + 1'b1 < stripes));
+
+  // A step into the last group starts the preload in the same clock, because
+  // a window takes two clocks of reads and must land before the last column.
+  assign preload_early = column_go && step_on && (group + 8'd2 >= groups) &&
+      (stripe + 1'b1 < stripes) && !preload_issued;
 
   // After the last column of the last group the next stripe is entered at
   // once, without a search clock, so narrow blocks lose less at each stripe.
   assign run_step = (state == ST_RUN) && column_go && last_in_group &&
-      (group + 1'b1 >= groups) && !load_busy && (stripe + 1'b1 < stripes);
+      (group + 1'b1 >= groups) && (stripe + 1'b1 < stripes);
 
   always_comb begin
     if (KIND == PASS_SIG) begin
@@ -492,25 +553,33 @@ module hd_bpc_pass
   logic [3:0][  ETA_W-1:0] eta_wdata_next;
   logic [3:0][  ETA_W-1:0] eta_wmask_next;
 
+  // The flags of a group are written once, with the last column the pass
+  // codes in it, as whole words with the plane tag. A row without a visited
+  // sample is not written, because its old tag reads as unvisited.
+  logic [3:0][3:0] group_eta;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        group_eta[i][j] = (2'(j) == column_pick) ? column_eta[i] : window[4+j][i+1].eta;
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < 4; i++) begin
       logic [9:0] row;
       logic [9:0] beat;
-      logic [3:0] bits;
-      logic [3:0] bit_mask;
       row               = {stripe, 2'b00} + 10'(i);
       beat              = (10'(row) << row_shift) | 10'(group);
-      bits              = 4'(column_eta[i]) << column_pick;
-      bit_mask          = 4'b0001 << column_pick;
       eta_bank_next[i]  = bank_of(beat);
       eta_entry_next[i] = ENTRY_W'(beat >> BANK_W);
-      eta_wdata_next[i] = {plane, bits};
-      eta_wmask_next[i] = eta_first_write ? '1 : {{ETA_TAG_W{1'b0}}, bit_mask};
-      eta_we_next[i]    = (KIND == PASS_SIG) && column_go && (row < 10'(height));
+      eta_wdata_next[i] = {plane, group_eta[i]};
+      eta_wmask_next[i] = '1;
+      eta_we_next[i]    = (KIND == PASS_SIG) && column_go && last_in_group &&
+          (group_eta[i] != '0) && (row < 10'(height));
     end
   end
-
-  assign eta_first_write = (eta_last_group != group);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -542,6 +611,25 @@ module hd_bpc_pass
     dist_data.sum = pass_sum;
   end
 
+  // A row read in the clock before, as the window holds it
+  function automatic hd_bpc_sample_t landed(input logic [7:0] at_group, input int r, input int j);
+    hd_bpc_sample_t       sample;
+    logic [ETA_W-1:0] flags;
+    logic [      9:0] row;
+    logic             in_block;
+    flags             = eta_data[inflight_bank[r]];
+    row               = {stripe, 2'b00} - 10'd1 + 10'(r);
+    in_block          = !row[9] && (row < 10'(height)) && (({at_group, 2'b00} + 10'(j)) < 10'(width));
+    sample            = sample_data[inflight_bank[r]][j];
+    sample.valid      = in_block;
+    sample.sig_before = sample.sig_before && in_block;
+    sample.bit_now    = sample.bit_now && in_block;
+    sample.refined    = sample.refined && in_block;
+    sample.eta        = (flags[ETA_W-1-:ETA_TAG_W] == plane) && !(KIND == PASS_SIG && r != 0) &&
+        flags[j] && in_block;
+    return sample;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Sequencing
   // ---------------------------------------------------------------------------
@@ -565,7 +653,6 @@ module hd_bpc_pass
       preload_pending <= '0;
       preload_inflight <= '0;
       preload_issued  <= 1'b0;
-      eta_last_group  <= '1;
       position_stripe <= '0;
       position_column <= '0;
       commit_stripe   <= '0;
@@ -584,25 +671,8 @@ module hd_bpc_pass
       for (int x = 0; x < 3; x++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
           if (load_inflight[x][r]) begin
-            logic [ETA_W-1:0] flags;
-            logic [      9:0] row;
-            logic             row_ok;
-            logic             eta_ok;
-            flags  = eta_data[inflight_bank[r]];
-            row    = {stripe, 2'b00} - 10'd1 + 10'(r);
-            row_ok = !row[9] && (row < 10'(height));
-            eta_ok = (flags[ETA_W-1-:ETA_TAG_W] == plane) && !(KIND == PASS_SIG && r != 0);
             for (int j = 0; j < 4; j++) begin
-              hd_bpc_sample_t sample;
-              logic           in_block;
-              sample            = sample_data[inflight_bank[r]][j];
-              in_block          = row_ok && (({load_group[x], 2'b00} + 10'(j)) < 10'(width));
-              sample.valid      = in_block;
-              sample.sig_before = sample.sig_before && in_block;
-              sample.bit_now    = sample.bit_now && in_block;
-              sample.refined    = sample.refined && in_block;
-              sample.eta        = eta_ok && flags[j] && in_block;
-              window[4*x+j][r] <= sample;
+              window[4*x+j][r] <= landed(load_group[x], r, j);
             end
           end
         end
@@ -638,8 +708,8 @@ module hd_bpc_pass
       end
       for (int r = 0; r < WIN_ROWS; r++) begin
         if (rd_grant[r] && !preload_slot) begin
-          load_pending[load_slot][r]  <= 1'b0;
-          load_inflight[load_slot][r] <= 1'b1;
+          load_pending[row_slot[r]][r]  <= 1'b0;
+          load_inflight[row_slot[r]][r] <= 1'b1;
         end
       end
       preload_inflight <= rd_grant & {WIN_ROWS{preload_slot}};
@@ -651,7 +721,7 @@ module hd_bpc_pass
       end
       for (int x = 0; x < 3; x++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
-          if (load_inflight[x][r] && !(rd_grant[r] && load_slot == 2'(x))) begin
+          if (load_inflight[x][r] && !(rd_grant[r] && !preload_slot && row_slot[r] == 2'(x))) begin
             load_inflight[x][r] <= 1'b0;
           end
         end
@@ -666,8 +736,7 @@ module hd_bpc_pass
             scanned         <= 1'b0;
             stripe          <= '0;
             window_valid    <= 1'b0;
-            eta_last_group  <= '1;
-            position_stripe <= '0;
+                  position_stripe <= '0;
             position_column <= '0;
             preload_issued  <= 1'b0;
             preload_pending <= '0;
@@ -687,7 +756,7 @@ module hd_bpc_pass
         end
 
         ST_FIND: begin
-          if (!load_busy) begin
+          if (find_go) begin
             if (next_found) begin
               state           <= ST_RUN;
               column_in_group <= '0;
@@ -716,13 +785,14 @@ module hd_bpc_pass
             end else if (stripe + 1'b1 < stripes) begin
               stripe          <= stripe + 1'b1;
               window_valid    <= 1'b0;
-              eta_last_group  <= '1;
               position_stripe <= stripe + 1'b1;
               position_column <= '0;
               state           <= stripe_state;
               preload_issued  <= 1'b0;
               preload_pending <= '0;
+              load_pending    <= '0;
             end else begin
+              load_pending    <= '0;
               state           <= ST_TAIL;
               scanned         <= 1'b1;
               tail_step       <= (KIND == PASS_CLEAN && style[STYLE_SEGSYM]) ? 3'd0 : 3'd4;
@@ -758,6 +828,7 @@ module hd_bpc_pass
               state           <= stripe_state;
               preload_issued  <= 1'b0;
               preload_pending <= '0;
+              load_pending    <= '0;
             end else begin
               state <= ST_FIND;
             end
@@ -766,7 +837,6 @@ module hd_bpc_pass
                 window[(step_on?0 : 4)+column_pick][i+1].eta <= column_eta[i];
               end
             end
-            eta_last_group <= run_step ? '1 : group;
           end
         end
 
@@ -788,6 +858,44 @@ module hd_bpc_pass
 
         default: state <= ST_IDLE;
       endcase
+
+      // right slot rows landing as the window steps on
+      if (window_shift) begin
+        for (int r = 0; r < WIN_ROWS; r++) begin
+          if (load_inflight[SLOT_R][r]) begin
+            for (int j = 0; j < 4; j++) begin
+              window[4+j][r] <= landed(load_group[SLOT_R], r, j);
+            end
+          end
+        end
+      end
+
+      // search result taken in the clock the group is left
+      if (leave_direct) begin
+        if (next_found) begin
+          state                <= ST_RUN;
+          column_in_group      <= '0;
+          position_stripe      <= stripe;
+          position_column      <= {next_group[5:0], 2'b00};
+          load_group[SLOT_L]   <= next_group - 1'b1;
+          load_group[SLOT_C]   <= next_group;
+          load_group[SLOT_R]   <= next_group + 1'b1;
+          load_pending[SLOT_L] <= rows_inside;
+          load_pending[SLOT_C] <= rows_inside;
+          load_pending[SLOT_R] <= (next_group + 1'b1 < groups) ? rows_inside : '0;
+          window               <= '0;
+          group                <= next_group;
+        end else begin
+          stripe          <= stripe + 1'b1;
+          window_valid    <= 1'b0;
+          position_stripe <= stripe + 1'b1;
+          position_column <= '0;
+          state           <= stripe_state;
+          preload_issued  <= 1'b0;
+          preload_pending <= '0;
+          load_pending    <= '0;
+        end
+      end
 
       // next stripe from the preloaded group, in the step clock
       if (preload_step) begin

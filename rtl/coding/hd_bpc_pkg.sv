@@ -11,7 +11,7 @@ package hd_bpc_pkg;
   // Memory organization
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned BANK_W = 3;
+  localparam int unsigned BANK_W = 2;
   localparam int unsigned BANKS = 1 << BANK_W;
   localparam int unsigned WIN_ROWS = 6;
   localparam int unsigned WIN_COLS = 12;
@@ -82,17 +82,17 @@ package hd_bpc_pkg;
   // Functions
   // ---------------------------------------------------------------------------
 
-  // Bank of a beat address. The row stride is unknown during the fill, so the
-  // hash adds every BANK_W-bit field of the address. The four rows of a
-  // stripe never share a bank for any stride.
+  // Bank of a beat address. The row stride (1 to 16 beats) is unknown during
+  // the fill, so the bank is (a[5:4] + a[3:2] - a[1:0]) mod 4, which for
+  // every stride places the four rows of a stripe in four banks and the rows
+  // above and below a stripe in two different banks. A window of six rows
+  // then takes two reads of each of two banks and one of the others.
+  // The top beat bits leave the bank unchanged for every stride.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] bank_of(input logic [9:0] beat);
-    logic [BANK_W-1:0] sum;
-    sum = '0;
-    for (int i = 0; i < 10; i += BANK_W) begin
-      sum = sum + BANK_W'(beat >> i);
-    end
-    return sum;
+    return beat[5:4] + beat[3:2] - beat[1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Plane numbers are kept narrow and signed, so an ROI plane below the
   // shift is a negative value.
