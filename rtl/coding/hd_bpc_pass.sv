@@ -120,6 +120,7 @@ module hd_bpc_pass
   state_e                                      stripe_state;
   logic                                        find_go;
   logic                                        right_landing;
+  logic                                        step_on;
   logic                                        window_shift;
   logic                                        leave_direct;
   logic                                        column_go;
@@ -143,7 +144,6 @@ module hd_bpc_pass
   logic                                        preload_step;
   logic                                        need_first_next;
   logic                                        last_group;
-
 
   // ---------------------------------------------------------------------------
   // Pass attributes
@@ -508,12 +508,9 @@ module hd_bpc_pass
   assign column_go = (state == ST_RUN) && column_ready &&
       (!push_column || (pending_last && push_ready));
 
-  // the next group is needed, so the window steps on without a search
-  logic step_on;
-
-  // New significance of this column is left to the search, to keep the
-  // significance chain off the window shift. A group left before its fourth
-  // column steps on once the right slot has landed.
+  // The next group is needed, so the window steps on without a search. New
+  // significance of this column is left to the search, to keep the
+  // significance chain off the window shift.
   assign step_on = last_in_group && (group + 1'b1 < groups) && need_next && right_landing;
 
   // A group left for a later one that is not next to it, or for the next
@@ -613,10 +610,10 @@ module hd_bpc_pass
 
   // A row read in the clock before, as the window holds it
   function automatic hd_bpc_sample_t landed(input logic [7:0] at_group, input int r, input int j);
-    hd_bpc_sample_t       sample;
-    logic [ETA_W-1:0] flags;
-    logic [      9:0] row;
-    logic             in_block;
+    hd_bpc_sample_t                   sample;
+    logic           [ETA_W-1:0]       flags;
+    logic           [      9:0]       row;
+    logic                             in_block;
     flags             = eta_data[inflight_bank[r]];
     row               = {stripe, 2'b00} - 10'd1 + 10'(r);
     in_block          = !row[9] && (row < 10'(height)) && (({at_group, 2'b00} + 10'(j)) < 10'(width));
@@ -736,7 +733,7 @@ module hd_bpc_pass
             scanned         <= 1'b0;
             stripe          <= '0;
             window_valid    <= 1'b0;
-                  position_stripe <= '0;
+            position_stripe <= '0;
             position_column <= '0;
             preload_issued  <= 1'b0;
             preload_pending <= '0;
