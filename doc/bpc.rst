@@ -120,7 +120,7 @@ The memories of one coder are listed below for the default build.
      - Organization
      - Wrapper
    * - Coefficient banks
-     - 8 banks of 128 words of 138 bits (four coefficients of a row, their
+     - 4 banks of 256 words of 138 bits (four coefficients of a row, their
        four visited flags and a plane tag)
      - ``hd_ram_1p``
    * - Stripe summary
@@ -128,28 +128,31 @@ The memories of one coder are listed below for the default build.
        count of four groups of a stripe), one 256 x 48 macro
      - ``hd_ram_1p``
 
-A fill beat ``a`` is stored in bank ``(a[2:0] + a[5:3] + a[8:6] + a[9]) mod 8``
-at word ``a >> 3``. The row stride is not known during the fill, so the bank
-cannot follow the row. The sum places the four rows of a stripe in four
-different banks for every stride, so the significance pass writes a column of
-visited flags in one clock. The six rows that a pass reads for a group (the
-stripe, the row above and the row below) are in different banks in 436 of the
-496 possible windows. A window with two rows in one bank takes a second clock.
+A fill beat ``a`` is stored in bank ``(a[5:4] + a[3:2] - a[1:0]) mod 4`` at
+word ``a >> 2``. The row stride (1 to 16 beats) is not known during the fill,
+so the bank cannot follow the row. For every stride this sum places the four
+rows of a stripe in four different banks, and the row above and the row below
+a stripe in two different banks. The six rows that a pass reads for a group
+(the stripe, the row above and the row below) therefore take two clocks of
+reads, two banks serving two rows each. Beat bits 6 to 9 do not
+enter the sum.
 
 The visited flags of a word carry the number of the plane that wrote them. A
-reader takes a flag only when the tag matches its own plane, so columns that
+reader takes a flag only when the tag matches its own plane, so groups that
 the significance pass skipped read as unvisited without being written. The
-first write of a group in a stripe writes all four flags and the tag, and
-later writes of the same group set one flag, both through the bit mask of the
-bank. A fill beat writes the whole word with an unused tag, so the flags of a
-new block need no clearing, after a block, a reset or a ``flush`` alike.
+pass writes the flags of a group once, with the last column it codes in the
+group, as whole words of four flags and the tag under the bit mask that keeps
+the coefficients. A row of the group without a visited sample is not written,
+because its old tag reads as unvisited. A fill beat writes the whole word with
+an unused tag, so the flags of a new block need no clearing, after a block, a
+reset or a ``flush`` alike.
 
-A visited-flag write of the significance pass takes its bank for one clock,
-and no read of that bank is granted in that clock. The four writes of a
-column always go to four different banks. A read that waits sees the written
-flags, which are never older than the gating rules below require.
+A visited-flag write takes its banks for one clock, and no read of those
+banks is granted in that clock. The four rows of a group always go to four
+different banks. A read that waits sees the written flags, which are never
+older than the gating rules below require.
 
-The banks return coefficient words, and each of the 32 words is decoded once
+The banks return coefficient words, and each of the 16 words is decoded once
 into the sample fields that the engines use (significance before the plane,
 the bit of the plane, refinement, sign and the distortion index) for the
 plane last started. One right shift of the magnitude, by the plane for a
@@ -175,8 +178,17 @@ same bits in flops.
 Each pass engine reads whole groups (four columns, six rows) and keeps three
 decoded groups in its window: the group before the current one, the current
 one and the next one. A bank serves one row request a clock. The bank arbiter
-rotates its priority among the engines every clock, so a bank conflict costs
-an engine a clock and never changes what it reads.
+serves first the engine whose queue the MQ coder drains, because only that
+pass can leave the MQ coder without a symbol, and then the others in pass
+order. The summary port follows the same order. A bank conflict costs an
+engine a clock and never changes what it reads.
+
+An engine that loads a new window requests each of the six rows for the first
+of its three slots that waits for that row, in the order centre, left and
+right, and a row of a later slot waits while an earlier slot reads its bank.
+The slots' reads overlap in the banks, and the centre group lands two clocks
+after the request. Reads not yet issued are dropped when the engine leaves
+the window.
 
 4. Pass Engines
 ===============
@@ -273,8 +285,11 @@ gates its own preload on its writes of the last row of the stripe, so it
 gains nothing on blocks one group wide.
 
 The position of the significance pass is published one clock after the column
-is coded, which is the clock in which its visited-flag writes reach the
-banks. A read issued after that clock returns the written flags. A column is
+is coded. The flags of a group reach the banks in the clock after the last
+column that the pass codes in the group, and the position passes the end of
+the group no earlier than that column, so the position that allows a read of
+the group is published with the write. A read issued after that clock returns
+the written flags. A column is
 coded only after the groups holding its neighbours were read, so the
 refinement and cleanup passes code column c of stripe s only when the
 significance pass has passed column c + 1 of stripe s + 1. The checker
@@ -299,6 +314,10 @@ they reach their gating distance. The significance pass depends on no other
 pass within its plane and its queue is drained first, so it always runs to the
 end of the plane. The refinement pass can then finish, because its queue is
 drained next, and the cleanup pass after it. The lane cannot deadlock.
+
+A symbol that an engine pushes into the drained queue while that queue is
+empty goes to the MQ coder in the same clock, and enters the queue only if the
+MQ coder does not take it.
 
 The distortion reports follow the same order. An engine holds its report
 until the port takes it, and takes its next plane only afterwards.
@@ -332,15 +351,26 @@ for it: one not yet significant for the significance pass, one significant
 for the refinement pass, and one neither significant nor visited for the
 cleanup pass. The next such column is found while the current one is coded, so
 a column without one costs nothing, except that a group entered after a
-search takes a clock to reach its first such column. A search for the next group costs one clock,
-except that the next group in order is entered without one once the fourth
-column of a group has been coded. After the last column of the last group of
-a stripe the engine enters the next stripe in the same clock, without a
-search clock.
+search takes a clock to reach its first such column.
+
+The next group is taken in the clock in which the engine codes the last
+column it needs in its group, or finds that the group needs none. When that
+group is the next one in order and the stripe rows of the right slot have
+landed, the window steps on by one group, and rows above and below the stripe
+still in flight land in the new centre in the same clock. When it is further
+on, the window is loaded anew, except that the centre comes from the right
+slot when that slot has already read the group. A group whose fourth column
+is not coded, and after which the next group is not visited, reads the next
+visited group into its right slot for this purpose. When no later group of
+the stripe is visited,
+the engine enters the next stripe. A significance-pass column that makes a
+sample significant changes the groups to visit, so after it the choice takes
+a search clock, as it does when the right slot has not landed.
 
 While an engine codes the last group of a stripe, the right slot of its
 window holds no neighbour, and the engine loads the first group of the next
-stripe into it (the preload). When the last column has been coded and the
+stripe into it (the preload), from the clock in which it steps into that
+group. When the last column has been coded and the
 next stripe's group vector shows that its first group is visited, the
 preloaded group becomes the current one in the same clock and the engine
 codes its first column in the next clock. A preload that has not finished,
@@ -433,9 +463,9 @@ blocks is specified.
    * - Measurement
      - Result
    * - Dense 12-bit noise, 64 x 64, three blocks
-     - 0.96 symbols a clock
+     - 0.95 symbols a clock
    * - One bright pixel, 64 x 64, 12 planes
-     - 1,162 to 1,186 clocks a plane, bound 1,216
+     - 1,176 to 1,188 clocks a plane, bound 1,216
 
 The width test gives the figures below, for blocks 64 rows high.
 
@@ -445,19 +475,23 @@ The width test gives the figures below, for blocks 64 rows high.
    * - Block width
      - Symbols a clock
    * - 4
-     - 0.87
+     - 0.85
    * - 8
      - 0.92
    * - 16
      - 0.94
    * - 32
-     - 0.96
+     - 0.95
    * - 64
-     - 0.96
+     - 0.95
 
-Before the preload of section 7 the same test gave 0.85, 0.90, 0.93, 0.95
-and 0.96. A block one group wide gains least, because its significance pass
-can preload only after the last column of the stripe (section 5).
+With the eight banks of 128 words of the revision before, the same tests gave
+0.96 symbols a clock, 1,162 to 1,186 clocks a plane and 0.87, 0.92, 0.94,
+0.96 and 0.96 by width. Nearly all of the difference is lost while the
+significance queue is drained in the low planes, where the significance pass
+visits one group in four or five and codes one or two samples in each. A new
+window then takes two clocks of reads for its centre group where eight banks
+took one.
 
 Gate-level simulation has not been run. Area and timing are given in
 section 11.
@@ -469,8 +503,7 @@ The coder is synthesized inside one lane by ``syn/synth.sh lane`` (``make
 synth U=lane``), which keeps the hierarchy so that each sub-unit is counted
 on its own. Cell counts are standard cells including flops, with the SRAM
 macros left out. The coder of this revision and the one before it give the
-figures below. The earlier figures come from the run on commit 375fdc6 and
-the new ones from one run on this revision.
+figures below, each from one run.
 
 .. list-table::
    :header-rows: 1
@@ -480,11 +513,11 @@ the new ones from one run on this revision.
      - Cells now
      - Flops now
    * - Pass engines, three, with their skip, emit and column modules
-     - 33,504
      - 34,090
-     - 4,153
+     - 32,300
+     - 4,096
    * - Stripe summary
-     - 3 (three macros)
+     - 3 (one macro)
      - 3 (one macro)
      - 0
    * - Symbol queues, three
@@ -493,21 +526,21 @@ the new ones from one run on this revision.
      - 294
    * - Coefficient banks
      - 24 (24 macros)
-     - 24 (24 macros)
+     - 12 (12 macros)
      - 0
    * - Bank decode, arbiter, summary scan and drain
-     - 18,323
      - 17,705
-     - 219
+     - 11,405
+     - 213
    * - ``hd_bpc``
-     - 52,955
      - 52,923
-     - 4,666
+     - 44,821
+     - 4,603
 
-The preload adds its row flags, the gate on the next stripe and the mask
-of the right slot to each engine (586 cells in all). The four-group summary
-word removes 144 flops of the summary line and its 192-bit write mux, which
-more than pays for it.
+Four banks halve the sample decoders at the banks and the bank choice of
+every window row and of the summary scan. The engines gain their per-row slot
+choice, the group-wise visited-flag word and the search-free group changes,
+and lose the visited-flag masks and the last-group register.
 
 The macros of the coder are listed below with their areas from the PDK's
 LEF files.
@@ -520,26 +553,25 @@ LEF files.
      - Now
    * - Coefficient banks
      - 8 x (128 x 138), 24 macros of 256 x 48, 1,700,400 square microns
-     - unchanged
+     - 4 x (256 x 138), 12 macros of 256 x 48, 850,200 square microns
    * - Stripe summary
-     - 64 x 192, three macros of 64 x 64, 151,467 square microns
      - 256 x 48 (64 words used), one macro, 70,850 square microns
+     - unchanged
 
-The banks fill half of each macro, because a bank of 128 words must serve a
-row of a group in one clock and the PDK has no bit-masked macro of 128
-words. Four banks of 256 words fill their macros (12 macros, 850,200 square
-microns) and keep the four rows of a stripe in four banks, but every window
-then needs two or three clocks (370 and 126 of the 496 windows). On the
-bit-plane coder tests that layout coded dense blocks at 0.93 symbols a clock
-and the single bright pixel at 1,334 clocks a plane, over the bound of
-1,216, so it is not used.
+The eight banks of 128 words filled half of each macro, because the PDK has
+no bit-masked macro of 128 words. The four banks of 256 words fill theirs.
+An earlier trial of four banks with the address hash of the eight-bank layout
+needed three clocks for a quarter of the windows and coded the single bright
+pixel at 1,334 clocks a plane. The bank sum of section 3 gives every window
+two clocks, and the bright pixel stays under its bound with the preload
+started as the last group is entered and the drained pass served first.
 
 The worst setup path runs from a coefficient bank through the summary scan
-into its count register (``save_max``), through 22 gates, with 2.95 ns of
-slack at 64 MHz and the slow corner before placement. Hold fails by 0.93 ns
+into its count register (``save_max``), through 21 gates, with 3.07 ns of
+slack at 64 MHz and the slow corner before placement. Hold fails by 0.98 ns
 before placement, as before, on paths that the clock tree and hold repair
 of the layout must fix.
 
 The budget of 60,000 cells is set for the whole lane, of which this coder
-takes 52,923 cells. The parts that remain largest are listed in
+takes 44,821 cells. The parts that remain largest are listed in
 Hoddesdon-J2K Block-Coding Lane Units, section 8.

@@ -392,6 +392,50 @@ The bound checkers hold the properties listed below.
        ready. Totals, write completions and owners stay in that order of
        count. ``done_valid`` holds until taken.
 
+``hd_lane_perf_chk`` asserts nothing. It gives every clock in which the lane
+holds a block and the MQ coder takes no pair one cause, and prints one
+``PERF_LANE`` line a lane at the end of the simulation. The causes are listed
+below. Those from the plane change on describe the pass whose queue the MQ
+coder drains, and the last three are the reasons why that pass waits for its
+window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Clock in which
+   * - ``between``
+     - the bit-plane coder is idle (the next block is filled or waits to
+       start while the last one finishes)
+   * - ``scan``
+     - the summary scan runs or the zero bit-planes are reported
+   * - ``mq_hold``
+     - a symbol is offered and the MQ coder holds it
+   * - ``marker``
+     - the MQ coder takes a pass end, a block end or a raw bit
+   * - ``end``
+     - the block end has been sent and the last report waits
+   * - ``plane``
+     - the drained pass has not started the plane
+   * - ``stripe``
+     - the drained pass waits for the summary of a stripe
+   * - ``search``
+     - the drained pass searches for its next group
+   * - ``tail``
+     - the drained pass sends its pass end
+   * - ``emit``
+     - the drained pass has a column whose symbols have not reached its
+       queue
+   * - ``bank``
+     - a read of the drained pass is refused at a bank
+   * - ``lag``
+     - a read of the drained pass waits for the pass ahead
+   * - ``load``
+     - a read of the drained pass is in flight
+
+The line also gives the clocks in which each pass finds its queue full and the
+lost clocks by drained pass.
+
 7. Verification
 ===============
 

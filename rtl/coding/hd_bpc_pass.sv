@@ -122,6 +122,11 @@ module hd_bpc_pass
   logic                                        right_landing;
   logic                                        step_on;
   logic                                        window_shift;
+  logic                                        right_next;
+  logic                                        right_ahead;
+  logic                                        look_ahead;
+  logic                                        enter_far;
+  logic           [         3:0]               need_here;
   logic                                        leave_direct;
   logic                                        column_go;
   logic                                        column_new_sig;
@@ -261,14 +266,26 @@ module hd_bpc_pass
   // Reads not yet issued are dropped when the window is left, and a read in
   // flight lands in the clock of the step, before the window is replaced.
   // Only a step by one group waits, for the right slot that it keeps.
-  assign find_go = !(window_valid && next_found && next_group == group + 1'b1) || right_landing;
+  assign find_go = !(window_valid && next_found && next_group == group + 1'b1 && right_next) ||
+      right_landing;
 
   // The right slot can move to the centre once its stripe rows have landed,
   // which its columns to code are found from. Its rows above and below may
   // still be in flight and land in the centre in the clock of the step.
   assign right_landing = (load_pending[SLOT_R] == '0) && (load_inflight[SLOT_R][4:1] == '0);
-  assign window_shift  = ((state == ST_RUN) && column_go && step_on) ||
-      ((state == ST_FIND) && find_go && next_found && window_valid && next_group == group + 1'b1);
+  assign right_next    = (load_group[SLOT_R] == group + 1'b1);
+
+  // A group whose last column needs no right neighbour, and after which the
+  // next group is not visited, reads the next visited group into the right
+  // slot instead, which then moves to the centre when the group is left.
+  assign look_ahead = (state == ST_RUN) && here_loaded && !need_here[3] && !need_next &&
+      next_found && (next_group != group + 1'b1) && right_next && !last_group;
+  assign enter_far = (next_found && leave_direct) || ((state == ST_FIND) && find_go && next_found &&
+      !(window_valid && next_group == group + 1'b1 && right_next));
+  assign right_ahead = window_valid && (load_group[SLOT_R] == next_group) && right_landing;
+  assign window_shift = ((state == ST_RUN) && column_go && step_on) ||
+      ((state == ST_FIND) && find_go && next_found && window_valid && next_group == group + 1'b1 &&
+       right_next) || (enter_far && right_ahead);
 
   // Each window row is read for the first slot that waits for it, in the
   // order centre, left, right, so the slots' reads overlap in the banks.
@@ -471,7 +488,6 @@ module hd_bpc_pass
 
   // The scan position always rests on a column to code, so the next one is
   // found beside the column logic and not in front of it.
-  logic [3:0] need_here;
   logic [3:0] need_ahead;
   logic [3:0] need_right;
   logic [1:0] column_next;
@@ -511,7 +527,8 @@ module hd_bpc_pass
   // The next group is needed, so the window steps on without a search. New
   // significance of this column is left to the search, to keep the
   // significance chain off the window shift.
-  assign step_on = last_in_group && (group + 1'b1 < groups) && need_next && right_landing;
+  assign step_on = last_in_group && (group + 1'b1 < groups) && need_next && right_next &&
+      right_landing;
 
   // A group left for a later one that is not next to it, or for the next
   // stripe, is left without a search clock. The significance pass searches
@@ -709,6 +726,10 @@ module hd_bpc_pass
           load_inflight[row_slot[r]][r] <= 1'b1;
         end
       end
+      if (look_ahead) begin
+        load_group[SLOT_R]   <= next_group;
+        load_pending[SLOT_R] <= rows_inside;
+      end
       preload_inflight <= rd_grant & {WIN_ROWS{preload_slot}};
       if (preload_start) begin
         preload_issued  <= 1'b1;
@@ -759,7 +780,7 @@ module hd_bpc_pass
               column_in_group <= '0;
               position_stripe <= stripe;
               position_column <= {next_group[5:0], 2'b00};
-              if (window_valid && next_group == group + 1'b1) begin
+              if (window_valid && next_group == group + 1'b1 && right_next) begin
                 // step on by one group
                 window[3:0]          <= window[7:4];
                 window[7:4]          <= window[11:8];
@@ -768,14 +789,6 @@ module hd_bpc_pass
                 for (int c = 8; c < 12; c++) begin
                   window[c] <= '0;
                 end
-              end else begin
-                load_group[SLOT_L]   <= next_group - 1'b1;
-                load_group[SLOT_C]   <= next_group;
-                load_group[SLOT_R]   <= next_group + 1'b1;
-                load_pending[SLOT_L] <= (next_group != '0) ? rows_inside : '0;
-                load_pending[SLOT_C] <= rows_inside;
-                load_pending[SLOT_R] <= (next_group + 1'b1 < groups) ? rows_inside : '0;
-                window               <= '0;
               end
               group        <= next_group;
               window_valid <= 1'b1;
@@ -856,6 +869,43 @@ module hd_bpc_pass
         default: state <= ST_IDLE;
       endcase
 
+      // search result taken in the clock the group is left
+      if (leave_direct && !next_found) begin
+        stripe          <= stripe + 1'b1;
+        window_valid    <= 1'b0;
+        position_stripe <= stripe + 1'b1;
+        position_column <= '0;
+        state           <= stripe_state;
+        preload_issued  <= 1'b0;
+        preload_pending <= '0;
+        load_pending    <= '0;
+      end
+
+      // a later group, from the right slot when it was read ahead
+      if (enter_far) begin
+        state                <= ST_RUN;
+        position_stripe      <= stripe;
+        position_column      <= {next_group[5:0], 2'b00};
+        load_group[SLOT_L]   <= next_group - 1'b1;
+        load_group[SLOT_C]   <= next_group;
+        load_group[SLOT_R]   <= next_group + 1'b1;
+        load_pending[SLOT_L] <= (next_group != '0) ? rows_inside : '0;
+        load_pending[SLOT_R] <= (next_group + 1'b1 < groups) ? rows_inside : '0;
+        group                <= next_group;
+        window_valid         <= 1'b1;
+        if (right_ahead) begin
+          column_in_group      <= right_first;
+          load_pending[SLOT_C] <= '0;
+          window[3:0]          <= '0;
+          window[7:4]          <= window[11:8];
+          window[11:8]         <= '0;
+        end else begin
+          column_in_group      <= '0;
+          load_pending[SLOT_C] <= rows_inside;
+          window               <= '0;
+        end
+      end
+
       // right slot rows landing as the window steps on
       if (window_shift) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
@@ -864,33 +914,6 @@ module hd_bpc_pass
               window[4+j][r] <= landed(load_group[SLOT_R], r, j);
             end
           end
-        end
-      end
-
-      // search result taken in the clock the group is left
-      if (leave_direct) begin
-        if (next_found) begin
-          state                <= ST_RUN;
-          column_in_group      <= '0;
-          position_stripe      <= stripe;
-          position_column      <= {next_group[5:0], 2'b00};
-          load_group[SLOT_L]   <= next_group - 1'b1;
-          load_group[SLOT_C]   <= next_group;
-          load_group[SLOT_R]   <= next_group + 1'b1;
-          load_pending[SLOT_L] <= rows_inside;
-          load_pending[SLOT_C] <= rows_inside;
-          load_pending[SLOT_R] <= (next_group + 1'b1 < groups) ? rows_inside : '0;
-          window               <= '0;
-          group                <= next_group;
-        end else begin
-          stripe          <= stripe + 1'b1;
-          window_valid    <= 1'b0;
-          position_stripe <= stripe + 1'b1;
-          position_column <= '0;
-          state           <= stripe_state;
-          preload_issued  <= 1'b0;
-          preload_pending <= '0;
-          load_pending    <= '0;
         end
       end
 
