@@ -123,6 +123,11 @@ The memories of one coder are listed below for the default build.
      - 4 banks of 256 words of 138 bits (four coefficients of a row, their
        four visited flags and a plane tag)
      - ``hd_ram_1p``
+   * - Row memories
+     - 2 memories of 256 words of 38 bits, one for the last and one for the
+       first row of every stripe (four samples as sign, ROI flag and
+       magnitude bit count, four visited flags and a plane tag)
+     - ``hd_ram_1p``
    * - Stripe summary
      - 256 words of 48 bits, of which 64 are used (largest and smallest
        count of four groups of a stripe), one 256 x 48 macro
@@ -131,25 +136,36 @@ The memories of one coder are listed below for the default build.
 A fill beat ``a`` is stored in bank ``(a[5:4] + a[3:2] - a[1:0]) mod 4`` at
 word ``a >> 2``. The row stride (1 to 16 beats) is not known during the fill,
 so the bank cannot follow the row. For every stride this sum places the four
-rows of a stripe in four different banks, and the row above and the row below
-a stripe in two different banks. The six rows that a pass reads for a group
-(the stripe, the row above and the row below) therefore take two clocks of
-reads, two banks serving two rows each. Beat bits 6 to 9 do not
-enter the sum.
+rows of a stripe in four different banks. Beat bits 6 to 9 do not enter the
+sum.
+
+A pass reads six rows for a group: the stripe, the row above and the row
+below. The row above is the last row of the stripe before and the row below
+the first row of the stripe after, and both come from the row memories, at
+the word of that stripe and group. A neighbour in those rows is seen only
+through its significance, its plane bit while it is not significant, its sign
+and its visited flag. The bit count of the magnitude (zero to 30) gives the
+first two for every plane and ROI shift as the magnitude does, so a row
+memory word holds a sample in seven bits. The plane bit of a sample already
+significant reads as zero there, and no view uses it. The summary scan writes
+every row memory word, with the tag unused, as it reads the stripe. A window
+therefore reads one word from each bank and one from each row memory, all in
+one clock.
 
 The visited flags of a word carry the number of the plane that wrote them. A
 reader takes a flag only when the tag matches its own plane, so groups that
 the significance pass skipped read as unvisited without being written. The
 pass writes the flags of a group once, with the last column it codes in the
 group, as whole words of four flags and the tag under the bit mask that keeps
-the coefficients. A row of the group without a visited sample is not written,
-because its old tag reads as unvisited. A fill beat writes the whole word with
-an unused tag, so the flags of a new block need no clearing, after a block, a
-reset or a ``flush`` alike.
+the coefficients. The flags of the first and the last row go to the row
+memories as well. A row of the group without a visited sample is not written,
+because its old tag reads as unvisited. A fill beat, and the scan in the row
+memories, writes the whole word with an unused tag, so the flags of a new
+block need no clearing, after a block, a reset or a ``flush`` alike.
 
-A visited-flag write takes its banks for one clock, and no read of those
-banks is granted in that clock. The four rows of a group always go to four
-different banks. A read that waits sees the written flags, which are never
+A visited-flag write takes its banks and row memories for one clock, and no
+read of those is granted in that clock. The four rows of a group always go to
+four different banks. A read that waits sees the written flags, which are never
 older than the gating rules below require.
 
 The banks return coefficient words, and each of the 16 words is decoded once
@@ -186,9 +202,8 @@ engine a clock and never changes what it reads.
 An engine that loads a new window requests each of the six rows for the first
 of its three slots that waits for that row, in the order centre, left and
 right, and a row of a later slot waits while an earlier slot reads its bank.
-The slots' reads overlap in the banks, and the centre group lands two clocks
-after the request. Reads not yet issued are dropped when the engine leaves
-the window.
+The centre group is read first and the slots' reads overlap in the banks.
+Reads not yet issued are dropped when the engine leaves the window.
 
 4. Pass Engines
 ===============
@@ -463,9 +478,9 @@ blocks is specified.
    * - Measurement
      - Result
    * - Dense 12-bit noise, 64 x 64, three blocks
-     - 0.95 symbols a clock
+     - 0.964 symbols a clock
    * - One bright pixel, 64 x 64, 12 planes
-     - 1,176 to 1,188 clocks a plane, bound 1,216
+     - 1,169 to 1,193 clocks a plane, bound 1,216
 
 The width test gives the figures below, for blocks 64 rows high.
 
@@ -475,23 +490,22 @@ The width test gives the figures below, for blocks 64 rows high.
    * - Block width
      - Symbols a clock
    * - 4
-     - 0.85
+     - 0.868
    * - 8
-     - 0.92
+     - 0.928
    * - 16
-     - 0.94
+     - 0.950
    * - 32
-     - 0.95
+     - 0.960
    * - 64
-     - 0.95
+     - 0.963
 
 With the eight banks of 128 words of the revision before, the same tests gave
-0.96 symbols a clock, 1,162 to 1,186 clocks a plane and 0.87, 0.92, 0.94,
-0.96 and 0.96 by width. Nearly all of the difference is lost while the
-significance queue is drained in the low planes, where the significance pass
-visits one group in four or five and codes one or two samples in each. A new
-window then takes two clocks of reads for its centre group where eight banks
-took one.
+0.960 symbols a clock, 1,162 to 1,186 clocks a plane and 0.869, 0.923, 0.941,
+0.956 and 0.961 by width. Most of the lost clocks fall while the significance
+queue is drained in the low planes, where the significance pass visits one
+group in four or five and codes one or two samples in each, so the time to
+enter a group counts more than the rate within it.
 
 Gate-level simulation has not been run. Area and timing are given in
 section 11.

@@ -7,30 +7,30 @@ module hd_bpc_chk
   import hd_pkg::*;
   import hd_bpc_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         flush,
-    input logic                                         idle,
-    input logic                                         fill_valid,
-    input logic                                         start_valid,
-    input logic                                         start_ready,
-    input logic                                         sym_valid,
-    input logic                                         sym_ready,
-    input hd_sym_t                                      sym,
-    input logic                                         dist_valid,
-    input logic                                         dist_ready,
-    input hd_dist_t                                     dist_data,
-    input logic                                         zero_planes_valid,
-    input logic             [        3:0]               eta_we,
-    input logic             [        3:0][  BANK_W-1:0] eta_bank,
-    input logic             [        2:0][WIN_ROWS-1:0] rd_req,
-    input logic             [        2:0][WIN_ROWS-1:0] rd_grant,
-    input hd_bpc_progress_t [        2:0]               progress,
-    input logic             [PLANE_W-1:0]               next_plane,
-    input logic             [  BANKS-1:0]               bank_write,
-    input logic             [  BANKS-1:0]               bank_read,
-    input logic                                         sum_rd_en,
-    input logic                                         sum_wr_en
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               flush,
+    input logic                                               idle,
+    input logic                                               fill_valid,
+    input logic                                               start_valid,
+    input logic                                               start_ready,
+    input logic                                               sym_valid,
+    input logic                                               sym_ready,
+    input hd_sym_t                                            sym,
+    input logic                                               dist_valid,
+    input logic                                               dist_ready,
+    input hd_dist_t                                           dist_data,
+    input logic                                               zero_planes_valid,
+    input logic             [ETA_WRITES-1:0]                  eta_we,
+    input logic             [ETA_WRITES-1:0][READ_BANK_W-1:0] eta_bank,
+    input logic             [           2:0][   WIN_ROWS-1:0] rd_req,
+    input logic             [           2:0][   WIN_ROWS-1:0] rd_grant,
+    input hd_bpc_progress_t [           2:0]                  progress,
+    input logic             [   PLANE_W-1:0]                  next_plane,
+    input logic             [READ_BANKS-1:0]                  bank_write,
+    input logic             [READ_BANKS-1:0]                  bank_read,
+    input logic                                               sum_rd_en,
+    input logic                                               sum_wr_en
 );
 
   default clocking cb @(posedge clk);
@@ -89,8 +89,8 @@ module hd_bpc_chk
   // ---------------------------------------------------------------------------
 
   // the four rows of a stripe always fall in different banks
-  for (genvar i = 0; i < 4; i++) begin : g_eta_row
-    for (genvar j = i + 1; j < 4; j++) begin : g_other
+  for (genvar i = 0; i < ETA_WRITES; i++) begin : g_eta_row
+    for (genvar j = i + 1; j < ETA_WRITES; j++) begin : g_other
       a_eta_banks_apart :
       assert property (eta_we[i] && eta_we[j] |-> eta_bank[i] != eta_bank[j]);
     end

@@ -88,14 +88,24 @@ module hd_bpc
   // a new block need no clearing.
   localparam int unsigned WORD_W = AXI_DATA_W + ETA_W;
 
-  logic [BANKS-1:0]                 bank_en;
-  logic [BANKS-1:0]                 bank_we;
-  logic [BANKS-1:0][   ENTRY_W-1:0] bank_addr;
-  logic [BANKS-1:0][    WORD_W-1:0] bank_wdata;
-  logic [BANKS-1:0][    WORD_W-1:0] bank_wmask;
-  logic [BANKS-1:0][    WORD_W-1:0] bank_rdata;
-  logic [BANKS-1:0][AXI_DATA_W-1:0] coef_rdata;
-  logic [BANKS-1:0][     ETA_W-1:0] eta_rdata;
+  logic [     BANKS-1:0]                  bank_en;
+  logic [     BANKS-1:0]                  bank_we;
+  logic [     BANKS-1:0][    ENTRY_W-1:0] bank_addr;
+  logic [     BANKS-1:0][     WORD_W-1:0] bank_wdata;
+  logic [     BANKS-1:0][     WORD_W-1:0] bank_wmask;
+  logic [     BANKS-1:0][     WORD_W-1:0] bank_rdata;
+  logic [     BANKS-1:0][ AXI_DATA_W-1:0] coef_rdata;
+
+  // The row memories hold the last and the first row of every stripe, which
+  // a window reads as its rows above and below, written by the summary scan.
+  logic [           1:0]                  rows_en;
+  logic [           1:0]                  rows_we;
+  logic [           1:0][    ENTRY_W-1:0] rows_addr;
+  logic [           1:0][EDGE_WORD_W-1:0] rows_wdata;
+  logic [           1:0][EDGE_WORD_W-1:0] rows_wmask;
+  logic [           1:0][EDGE_WORD_W-1:0] rows_rdata;
+
+  logic [READ_BANKS-1:0][      ETA_W-1:0] eta_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     hd_ram_1p #(
@@ -115,16 +125,39 @@ module hd_bpc
     assign eta_rdata[b]  = bank_rdata[b][AXI_DATA_W+:ETA_W];
   end
 
+  for (genvar m = 0; m < 2; m++) begin : g_rows
+    hd_ram_1p #(
+        .WIDTH(EDGE_WORD_W),
+        .DEPTH(ENTRIES)
+    ) u_rows (
+        .clk  (clk),
+        .en   (rows_en[m]),
+        .we   (rows_we[m]),
+        .addr (rows_addr[m]),
+        .wdata(rows_wdata[m]),
+        .wmask(rows_wmask[m]),
+        .rdata(rows_rdata[m])
+    );
+
+    assign eta_rdata[BANKS+m] = rows_rdata[m][EDGE_DATA_W+:ETA_W];
+  end
+
   // Samples are decoded once at the banks for every engine. Every engine that
   // reads is in the plane last started, because a plane starts only after the
   // passes of the plane before have made their last reads.
-  hd_bpc_masks_t                   masks;
-  hd_bpc_sample_t [BANKS-1:0][3:0] bank_samples;
+  hd_bpc_masks_t                        masks;
+  hd_bpc_sample_t [READ_BANKS-1:0][3:0] bank_samples;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int j = 0; j < 4; j++) begin
         bank_samples[b][j] = decode(coef_rdata[b][32*j+:32], 1'b1, masks);
+      end
+    end
+    for (int m = 0; m < 2; m++) begin
+      for (int j = 0; j < 4; j++) begin
+        bank_samples[BANKS+m][j] =
+            edge_decode(rows_rdata[m][EDGE_SAMPLE_W*j+:EDGE_SAMPLE_W], masks);
       end
     end
   end
@@ -162,33 +195,33 @@ module hd_bpc
   // Pass engines
   // ---------------------------------------------------------------------------
 
-  logic             [ PASSES-1:0]                            engine_start_valid;
-  logic             [ PASSES-1:0]                            engine_start_ready;
-  hd_bpc_progress_t [ PASSES-1:0]                            progress;
-  logic             [ PASSES-1:0]                            sum_req;
-  logic             [ PASSES-1:0][         7:0]              sum_stripe;
-  logic             [ PASSES-1:0][         1:0]              sum_part;
-  logic             [ PASSES-1:0]                            sum_grant;
-  logic             [ PASSES-1:0][WIN_ROWS-1:0]              rd_req;
-  logic             [ PASSES-1:0][WIN_ROWS-1:0][ BANK_W-1:0] rd_bank;
-  logic             [ PASSES-1:0][WIN_ROWS-1:0][ENTRY_W-1:0] rd_entry;
-  logic             [ PASSES-1:0][WIN_ROWS-1:0]              rd_grant;
+  logic             [ PASSES-1:0]                                  engine_start_valid;
+  logic             [ PASSES-1:0]                                  engine_start_ready;
+  hd_bpc_progress_t [ PASSES-1:0]                                  progress;
+  logic             [ PASSES-1:0]                                  sum_req;
+  logic             [ PASSES-1:0][           7:0]                  sum_stripe;
+  logic             [ PASSES-1:0][           1:0]                  sum_part;
+  logic             [ PASSES-1:0]                                  sum_grant;
+  logic             [ PASSES-1:0][  WIN_ROWS-1:0]                  rd_req;
+  logic             [ PASSES-1:0][  WIN_ROWS-1:0][READ_BANK_W-1:0] rd_bank;
+  logic             [ PASSES-1:0][  WIN_ROWS-1:0][    ENTRY_W-1:0] rd_entry;
+  logic             [ PASSES-1:0][  WIN_ROWS-1:0]                  rd_grant;
   // Only the significance pass writes visited flags, so the other outputs are left open.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [ PASSES-1:0][         3:0]              eta_we;
-  logic             [ PASSES-1:0][         3:0][ BANK_W-1:0] eta_bank;
-  logic             [ PASSES-1:0][         3:0][ENTRY_W-1:0] eta_entry;
-  logic             [ PASSES-1:0][         3:0][  ETA_W-1:0] eta_wdata;
-  logic             [ PASSES-1:0][         3:0][  ETA_W-1:0] eta_wmask;
+  logic             [ PASSES-1:0][ETA_WRITES-1:0]                  eta_we;
+  logic             [ PASSES-1:0][ETA_WRITES-1:0][READ_BANK_W-1:0] eta_bank;
+  logic             [ PASSES-1:0][ETA_WRITES-1:0][    ENTRY_W-1:0] eta_entry;
+  logic             [ PASSES-1:0][ETA_WRITES-1:0][      ETA_W-1:0] eta_wdata;
+  logic             [ PASSES-1:0][ETA_WRITES-1:0][      ETA_W-1:0] eta_wmask;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [ PASSES-1:0]                            push_valid;
-  logic             [ PASSES-1:0]                            push_ready;
-  hd_sym_t          [ PASSES-1:0]                            push_sym;
-  logic             [ PASSES-1:0]                            engine_dist_valid;
-  logic             [ PASSES-1:0]                            engine_dist_ready;
-  hd_dist_t         [ PASSES-1:0]                            engine_dist;
-  logic             [PLANE_W-1:0]                            next_plane;
-  logic             [        1:0]                            rotate;
+  logic             [ PASSES-1:0]                                  push_valid;
+  logic             [ PASSES-1:0]                                  push_ready;
+  hd_sym_t          [ PASSES-1:0]                                  push_sym;
+  logic             [ PASSES-1:0]                                  engine_dist_valid;
+  logic             [ PASSES-1:0]                                  engine_dist_ready;
+  hd_dist_t         [ PASSES-1:0]                                  engine_dist;
+  logic             [PLANE_W-1:0]                                  next_plane;
+  logic             [        1:0]                                  rotate;
 
   for (genvar e = 0; e < PASSES; e++) begin : g_pass
     hd_bpc_pass #(
@@ -274,15 +307,15 @@ module hd_bpc
   // that pass can leave the MQ coder without a symbol.
   localparam int unsigned REQUESTS = PASSES * WIN_ROWS;
 
-  logic [BANKS-1:0]              bank_write;
-  logic [BANKS-1:0]              bank_read;
-  logic [BANKS-1:0][ENTRY_W-1:0] bank_entry;
+  logic [READ_BANKS-1:0]              bank_write;
+  logic [READ_BANKS-1:0]              bank_read;
+  logic [READ_BANKS-1:0][ENTRY_W-1:0] bank_entry;
 
   always_comb begin
     rd_grant   = '0;
     bank_read  = '0;
     bank_entry = '0;
-    for (int b = 0; b < BANKS; b++) begin
+    for (int b = 0; b < READ_BANKS; b++) begin
       logic [2*REQUESTS-1:0] doubled;
       logic [  REQUESTS-1:0] wanted;
       logic [  REQUESTS-1:0] turned;
@@ -290,7 +323,8 @@ module hd_bpc
       logic [2*REQUESTS-1:0] winner;
       for (int e = 0; e < PASSES; e++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin
-          wanted[e*WIN_ROWS+r] = rd_req[e][r] && (rd_bank[e][r] == BANK_W'(b)) && !bank_write[b];
+          wanted[e*WIN_ROWS+r] = rd_req[e][r] && (rd_bank[e][r] == READ_BANK_W'(b)) &&
+              !bank_write[b];
         end
       end
       doubled = {wanted, wanted};
@@ -449,10 +483,10 @@ module hd_bpc
   // A visited-flag write of the significance pass takes its bank for the
   // clock, and reads of that bank wait.
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
+    for (int b = 0; b < READ_BANKS; b++) begin
       bank_write[b] = 1'b0;
-      for (int i = 0; i < 4; i++) begin
-        if (eta_we[PASS_SIG][i] && eta_bank[PASS_SIG][i] == BANK_W'(b)) begin
+      for (int i = 0; i < ETA_WRITES; i++) begin
+        if (eta_we[PASS_SIG][i] && eta_bank[PASS_SIG][i] == READ_BANK_W'(b)) begin
           bank_write[b] = (state != BLK_IDLE) && (state != BLK_SCAN);
         end
       end
@@ -484,7 +518,7 @@ module hd_bpc
           bank_en[b]   = bank_read[b];
           bank_addr[b] = bank_entry[b];
           for (int i = 0; i < 4; i++) begin
-            if (eta_we[PASS_SIG][i] && eta_bank[PASS_SIG][i] == BANK_W'(b)) begin
+            if (eta_we[PASS_SIG][i] && eta_bank[PASS_SIG][i] == READ_BANK_W'(b)) begin
               bank_en[b]    = 1'b1;
               bank_we[b]    = 1'b1;
               bank_addr[b]  = eta_entry[PASS_SIG][i];
@@ -495,6 +529,50 @@ module hd_bpc
           end
         end
       endcase
+    end
+  end
+
+  // The scan writes every row memory word, with the tag unused, two clocks
+  // after it reads the stripe rows, and the engines read them only later.
+  logic [        1:0][EDGE_DATA_W-1:0] rows_scan;
+  logic [ENTRY_W-1:0]                  rows_scan_addr;
+
+  always_ff @(posedge clk) begin
+    if (scan_take) begin
+      for (int j = 0; j < 4; j++) begin
+        rows_scan[0][EDGE_SAMPLE_W*j+:EDGE_SAMPLE_W] <= edge_sample(
+            coef_rdata[scan_bank_q[3]][32*j+:32]
+        );
+        rows_scan[1][EDGE_SAMPLE_W*j+:EDGE_SAMPLE_W] <= edge_sample(
+            coef_rdata[scan_bank_q[0]][32*j+:32]
+        );
+      end
+      rows_scan_addr <= ENTRY_W'({STRIPE_IDX_W'(scan_stripe_q), STRIPE_IDX_W'(scan_group_q)});
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      rows_en[m]    = bank_read[BANKS+m];
+      rows_we[m]    = 1'b0;
+      rows_addr[m]  = bank_entry[BANKS+m];
+      rows_wdata[m] = {ETA_TAG_NONE, 4'b0000, rows_scan[m]};
+      rows_wmask[m] = '1;
+      if (save_take) begin
+        rows_en[m]   = 1'b1;
+        rows_we[m]   = 1'b1;
+        rows_addr[m] = rows_scan_addr;
+      end
+      for (int i = 4; i < ETA_WRITES; i++) begin
+        if (eta_we[PASS_SIG][i] && eta_bank[PASS_SIG][i] == READ_BANK_W'(BANKS + m) &&
+            (state != BLK_IDLE) && (state != BLK_SCAN)) begin
+          rows_en[m]    = 1'b1;
+          rows_we[m]    = 1'b1;
+          rows_addr[m]  = eta_entry[PASS_SIG][i];
+          rows_wdata[m] = {eta_wdata[PASS_SIG][i], rows_scan[m]};
+          rows_wmask[m] = {eta_wmask[PASS_SIG][i], EDGE_DATA_W'(0)};
+        end
+      end
     end
   end
 

@@ -45,19 +45,19 @@ module hd_bpc_pass
     input  logic [SUMMARY_WORD_W-1:0] sum_data,
 
     // group reads, one request per window row
-    output logic           [WIN_ROWS-1:0]              rd_req,
-    output logic           [WIN_ROWS-1:0][ BANK_W-1:0] rd_bank,
-    output logic           [WIN_ROWS-1:0][ENTRY_W-1:0] rd_entry,
-    input  logic           [WIN_ROWS-1:0]              rd_grant,
-    input  hd_bpc_sample_t [   BANKS-1:0][        3:0] sample_data,
-    input  logic           [   BANKS-1:0][  ETA_W-1:0] eta_data,
+    output logic           [  WIN_ROWS-1:0]                  rd_req,
+    output logic           [  WIN_ROWS-1:0][READ_BANK_W-1:0] rd_bank,
+    output logic           [  WIN_ROWS-1:0][    ENTRY_W-1:0] rd_entry,
+    input  logic           [  WIN_ROWS-1:0]                  rd_grant,
+    input  hd_bpc_sample_t [READ_BANKS-1:0][            3:0] sample_data,
+    input  logic           [READ_BANKS-1:0][      ETA_W-1:0] eta_data,
 
     // visited-flag writes, used by the significance pass only
-    output logic [3:0]              eta_we,
-    output logic [3:0][ BANK_W-1:0] eta_bank,
-    output logic [3:0][ENTRY_W-1:0] eta_entry,
-    output logic [3:0][  ETA_W-1:0] eta_wdata,
-    output logic [3:0][  ETA_W-1:0] eta_wmask,
+    output logic [ETA_WRITES-1:0]                  eta_we,
+    output logic [ETA_WRITES-1:0][READ_BANK_W-1:0] eta_bank,
+    output logic [ETA_WRITES-1:0][    ENTRY_W-1:0] eta_entry,
+    output logic [ETA_WRITES-1:0][      ETA_W-1:0] eta_wdata,
+    output logic [ETA_WRITES-1:0][      ETA_W-1:0] eta_wmask,
 
     // symbols
     output logic    push_valid,
@@ -88,77 +88,77 @@ module hd_bpc_pass
   localparam int unsigned SLOT_C = 1;
   localparam int unsigned SLOT_R = 2;
 
-  state_e                                      state;
-  logic           [ PLANE_W-1:0]               plane;
-  logic           [         7:0]               stripe;
-  logic           [         7:0]               group;
-  logic           [         1:0]               column_in_group;
-  logic           [         1:0]               column_pick;
-  logic                                        column_any;
-  logic                                        column_later;
-  logic                                        here_loaded;
-  logic                                        group_done;
-  logic                                        window_valid;
-  logic           [         2:0]               tail_step;
-  logic signed    [  DIST_W-1:0]               pass_sum;
-  logic                                        sum_clear;
-  logic                                        scanned;
-  logic           [         7:0]               commit_stripe;
-  logic           [         7:0]               commit_column;
+  state_e                                         state;
+  logic           [ PLANE_W-1:0]                  plane;
+  logic           [         7:0]                  stripe;
+  logic           [         7:0]                  group;
+  logic           [         1:0]                  column_in_group;
+  logic           [         1:0]                  column_pick;
+  logic                                           column_any;
+  logic                                           column_later;
+  logic                                           here_loaded;
+  logic                                           group_done;
+  logic                                           window_valid;
+  logic           [         2:0]                  tail_step;
+  logic signed    [  DIST_W-1:0]                  pass_sum;
+  logic                                           sum_clear;
+  logic                                           scanned;
+  logic           [         7:0]                  commit_stripe;
+  logic           [         7:0]                  commit_column;
 
   // skip vectors and search
-  logic                                        fetched;
-  logic                                        next_found;
-  logic           [         7:0]               next_group;
-  logic                                        need_next;
-  logic                                        plane_start;
-  logic                                        stripe_step;
-  logic                                        take_here;
-  logic                                        take_below;
-  logic                                        mark_new;
-  logic                                        run_step;
-  state_e                                      stripe_state;
-  logic                                        find_go;
-  logic                                        right_landing;
-  logic                                        step_on;
-  logic                                        window_shift;
-  logic                                        right_next;
-  logic                                        right_ahead;
-  logic                                        look_ahead;
-  logic                                        enter_far;
-  logic           [         3:0]               need_here;
-  logic                                        leave_direct;
-  logic                                        column_go;
-  logic                                        column_new_sig;
+  logic                                           fetched;
+  logic                                           next_found;
+  logic           [         7:0]                  next_group;
+  logic                                           need_next;
+  logic                                           plane_start;
+  logic                                           stripe_step;
+  logic                                           take_here;
+  logic                                           take_below;
+  logic                                           mark_new;
+  logic                                           run_step;
+  state_e                                         stripe_state;
+  logic                                           find_go;
+  logic                                           right_landing;
+  logic                                           step_on;
+  logic                                           window_shift;
+  logic                                           right_next;
+  logic                                           right_ahead;
+  logic                                           look_ahead;
+  logic                                           enter_far;
+  logic           [         3:0]                  need_here;
+  logic                                           leave_direct;
+  logic                                           column_go;
+  logic                                           column_new_sig;
 
   // window: three groups of four columns, six rows each
-  hd_bpc_sample_t [WIN_COLS-1:0][WIN_ROWS-1:0] window;
-  logic           [         2:0][WIN_ROWS-1:0] load_pending;
-  logic           [         2:0][WIN_ROWS-1:0] load_inflight;
-  logic           [         2:0][         7:0] load_group;
-  logic           [WIN_ROWS-1:0][  BANK_W-1:0] inflight_bank;
+  hd_bpc_sample_t [WIN_COLS-1:0][   WIN_ROWS-1:0] window;
+  logic           [         2:0][   WIN_ROWS-1:0] load_pending;
+  logic           [         2:0][   WIN_ROWS-1:0] load_inflight;
+  logic           [         2:0][            7:0] load_group;
+  logic           [WIN_ROWS-1:0][READ_BANK_W-1:0] inflight_bank;
 
   // first group of the next stripe, loaded into the right slot
-  logic           [WIN_ROWS-1:0]               preload_pending;
-  logic           [WIN_ROWS-1:0]               preload_inflight;
-  logic                                        preload_issued;
-  logic                                        preload_start;
-  logic                                        preload_early;
-  logic                                        preload_done;
-  logic                                        preload_enter;
-  logic                                        preload_step;
-  logic                                        need_first_next;
-  logic                                        last_group;
+  logic           [WIN_ROWS-1:0]                  preload_pending;
+  logic           [WIN_ROWS-1:0]                  preload_inflight;
+  logic                                           preload_issued;
+  logic                                           preload_start;
+  logic                                           preload_early;
+  logic                                           preload_done;
+  logic                                           preload_enter;
+  logic                                           preload_step;
+  logic                                           need_first_next;
+  logic                                           last_group;
 
   // ---------------------------------------------------------------------------
   // Pass attributes
   // ---------------------------------------------------------------------------
 
-  logic                                        raw_pass;
-  logic                                        raw_after;
-  logic                                        term_pass;
-  logic                                        first_plane;
-  logic           [  PASS_W-1:0]               pass_index;
+  logic                                           raw_pass;
+  logic                                           raw_after;
+  logic                                           term_pass;
+  logic                                           first_plane;
+  logic           [  PASS_W-1:0]                  pass_index;
 
   assign first_plane = (plane == top - 1'b1);
   assign raw_pass = pass_is_raw(KIND, style, plane, top);
@@ -184,6 +184,14 @@ module hd_bpc_pass
     progress.column  = commit_column;
   end
 
+
+  // word of a stripe and group in the row memories
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ENTRY_W-1:0] row_entry(input logic [7:0] at_stripe,
+                                                   input logic [7:0] at_group);
+    return {at_stripe[ENTRY_W/2-1:0], at_group[ENTRY_W/2-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // load order of the window slots: centre, left, right
   function automatic logic [1:0] slot_rank(input logic [1:0] slot);
@@ -215,29 +223,29 @@ module hd_bpc_pass
       .KIND       (KIND),
       .CB_MAX_LOG2(CB_MAX_LOG2)
   ) u_skip (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .plane       (plane),
-      .stripes     (stripes),
-      .groups      (groups),
-      .group       (group),
-      .window_valid(window_valid),
-      .active      ((state != ST_IDLE) && (state != ST_TAIL) && (state != ST_DIST)),
-      .plane_start (plane_start),
-      .stripe_step (stripe_step),
-      .take_here   (take_here),
-      .take_below  (take_below),
-      .mark_new    (mark_new),
-      .sum_req     (sum_req),
-      .sum_stripe  (sum_stripe),
-      .sum_part    (sum_part),
-      .sum_grant   (sum_grant),
-      .sum_data    (sum_data),
-      .fetched     (fetched),
-      .next_found  (next_found),
-      .next_group  (next_group),
-      .need_next   (need_next),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .plane          (plane),
+      .stripes        (stripes),
+      .groups         (groups),
+      .group          (group),
+      .window_valid   (window_valid),
+      .active         ((state != ST_IDLE) && (state != ST_TAIL) && (state != ST_DIST)),
+      .plane_start    (plane_start),
+      .stripe_step    (stripe_step),
+      .take_here      (take_here),
+      .take_below     (take_below),
+      .mark_new       (mark_new),
+      .sum_req        (sum_req),
+      .sum_stripe     (sum_stripe),
+      .sum_part       (sum_part),
+      .sum_grant      (sum_grant),
+      .sum_data       (sum_data),
+      .fetched        (fetched),
+      .next_found     (next_found),
+      .next_group     (next_group),
+      .need_next      (need_next),
       .need_first_next(need_first_next)
   );
 
@@ -273,7 +281,7 @@ module hd_bpc_pass
   // which its columns to code are found from. Its rows above and below may
   // still be in flight and land in the centre in the clock of the step.
   assign right_landing = (load_pending[SLOT_R] == '0) && (load_inflight[SLOT_R][4:1] == '0);
-  assign right_next    = (load_group[SLOT_R] == group + 1'b1);
+  assign right_next = (load_group[SLOT_R] == group + 1'b1);
 
   // A group whose last column needs no right neighbour, and after which the
   // next group is not visited, reads the next visited group into the right
@@ -314,8 +322,11 @@ module hd_bpc_pass
     for (int r = 0; r < WIN_ROWS; r++) begin
       row_yield[r] = 1'b0;
       for (int q = 0; q < WIN_ROWS; q++) begin
-        if (q != r && load_pending[row_slot[q]][q] && slot_ok[row_slot[q]] &&
-            slot_rank(row_slot[q]) < slot_rank(row_slot[r]) && rd_bank[q] == rd_bank[r]) begin
+        if (q != r && load_pending[row_slot[q]][q] && slot_ok[row_slot[q]] && slot_rank(
+                row_slot[q]
+            ) < slot_rank(
+                row_slot[r]
+            ) && rd_bank[q] == rd_bank[r]) begin
           row_yield[r] = 1'b1;
         end
       end
@@ -327,19 +338,28 @@ module hd_bpc_pass
   assign preload_slot = (load_pending == '0) && (preload_pending != '0);
   assign preload_ok   = read_allowed(stripe + 1'b1, 8'd0);
 
+  // The rows above and below the stripe come from the row memories, at the
+  // last row of the stripe before and the first row of the stripe after.
   always_comb begin
     for (int r = 0; r < WIN_ROWS; r++) begin
       logic [9:0] row;
       logic [9:0] beat;
-      row = {stripe, 2'b00} - 10'd1 + 10'(r);
-      if (preload_slot) begin
-        row  = row + 10'd4;
-        beat = 10'(row) << row_shift;
+      logic [7:0] at_stripe;
+      logic [7:0] at_group;
+      at_stripe = preload_slot ? stripe + 1'b1 : stripe;
+      at_group  = preload_slot ? 8'd0 : row_group[r];
+      row       = {at_stripe, 2'b00} - 10'd1 + 10'(r);
+      beat      = (10'(row) << row_shift) | 10'(at_group);
+      if (r == 0) begin
+        rd_bank[r]  = LAST_ROWS;
+        rd_entry[r] = row_entry(at_stripe - 1'b1, at_group);
+      end else if (r == WIN_ROWS - 1) begin
+        rd_bank[r]  = FIRST_ROWS;
+        rd_entry[r] = row_entry(at_stripe + 1'b1, at_group);
       end else begin
-        beat = (10'(row) << row_shift) | 10'(row_group[r]);
+        rd_bank[r]  = READ_BANK_W'(bank_of(beat));
+        rd_entry[r] = ENTRY_W'(beat >> BANK_W);
       end
-      rd_bank[r]  = bank_of(beat);
-      rd_entry[r] = ENTRY_W'(beat >> BANK_W);
       if (preload_slot) begin
         row_request[r] = preload_pending[r] && preload_ok;
       end else begin
@@ -373,13 +393,13 @@ module hd_bpc_pass
 
   // The right slot of the last group holds no neighbour, so it takes the
   // preload while the last columns of the stripe are coded.
-  assign last_group    = (group + 1'b1 >= groups);
+  assign last_group = (group + 1'b1 >= groups);
   assign preload_start = (state == ST_RUN) && (preload_early || (window_valid && last_group &&
       (stripe + 1'b1 < stripes) && !preload_issued && (load_pending[SLOT_R] == '0) &&
       (load_inflight[SLOT_R] == '0)));
   assign preload_done = preload_issued && (preload_pending == '0) && (preload_inflight == '0);
   assign preload_enter = preload_done && need_first_next && (stripe_state == ST_FIND);
-  assign preload_step  = stripe_step && preload_enter;
+  assign preload_step = stripe_step && preload_enter;
 
 
   // ---------------------------------------------------------------------------
@@ -561,16 +581,16 @@ module hd_bpc_pass
   // Visited-flag writes
   // ---------------------------------------------------------------------------
 
-  logic [3:0]              eta_we_next;
-  logic [3:0][ BANK_W-1:0] eta_bank_next;
-  logic [3:0][ENTRY_W-1:0] eta_entry_next;
-  logic [3:0][  ETA_W-1:0] eta_wdata_next;
-  logic [3:0][  ETA_W-1:0] eta_wmask_next;
+  logic [ETA_WRITES-1:0]                  eta_we_next;
+  logic [ETA_WRITES-1:0][READ_BANK_W-1:0] eta_bank_next;
+  logic [ETA_WRITES-1:0][    ENTRY_W-1:0] eta_entry_next;
+  logic [ETA_WRITES-1:0][      ETA_W-1:0] eta_wdata_next;
+  logic [ETA_WRITES-1:0][      ETA_W-1:0] eta_wmask_next;
 
   // The flags of a group are written once, with the last column the pass
   // codes in it, as whole words with the plane tag. A row without a visited
   // sample is not written, because its old tag reads as unvisited.
-  logic [3:0][3:0] group_eta;
+  logic [           3:0][            3:0] group_eta;
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
@@ -584,15 +604,27 @@ module hd_bpc_pass
     for (int i = 0; i < 4; i++) begin
       logic [9:0] row;
       logic [9:0] beat;
-      row               = {stripe, 2'b00} + 10'(i);
-      beat              = (10'(row) << row_shift) | 10'(group);
-      eta_bank_next[i]  = bank_of(beat);
+      row = {stripe, 2'b00} + 10'(i);
+      beat = (10'(row) << row_shift) | 10'(group);
+      eta_bank_next[i] = READ_BANK_W'(bank_of(beat));
       eta_entry_next[i] = ENTRY_W'(beat >> BANK_W);
       eta_wdata_next[i] = {plane, group_eta[i]};
       eta_wmask_next[i] = '1;
       eta_we_next[i]    = (KIND == PASS_SIG) && column_go && last_in_group &&
           (group_eta[i] != '0) && (row < 10'(height));
     end
+
+    // the last and the first row again in the row memories
+    eta_bank_next[4]  = LAST_ROWS;
+    eta_entry_next[4] = row_entry(stripe, group);
+    eta_wdata_next[4] = eta_wdata_next[3];
+    eta_wmask_next[4] = '1;
+    eta_we_next[4]    = eta_we_next[3];
+    eta_bank_next[5]  = FIRST_ROWS;
+    eta_entry_next[5] = row_entry(stripe, group);
+    eta_wdata_next[5] = eta_wdata_next[0];
+    eta_wmask_next[5] = '1;
+    eta_we_next[5]    = eta_we_next[0];
   end
 
   always_ff @(posedge clk) begin
@@ -627,18 +659,18 @@ module hd_bpc_pass
 
   // A row read in the clock before, as the window holds it
   function automatic hd_bpc_sample_t landed(input logic [7:0] at_group, input int r, input int j);
-    hd_bpc_sample_t                   sample;
-    logic           [ETA_W-1:0]       flags;
-    logic           [      9:0]       row;
-    logic                             in_block;
-    flags             = eta_data[inflight_bank[r]];
-    row               = {stripe, 2'b00} - 10'd1 + 10'(r);
-    in_block          = !row[9] && (row < 10'(height)) && (({at_group, 2'b00} + 10'(j)) < 10'(width));
-    sample            = sample_data[inflight_bank[r]][j];
-    sample.valid      = in_block;
+    hd_bpc_sample_t             sample;
+    logic           [ETA_W-1:0] flags;
+    logic           [      9:0] row;
+    logic                       in_block;
+    flags = eta_data[inflight_bank[r]];
+    row = {stripe, 2'b00} - 10'd1 + 10'(r);
+    in_block = !row[9] && (row < 10'(height)) && (({at_group, 2'b00} + 10'(j)) < 10'(width));
+    sample = sample_data[inflight_bank[r]][j];
+    sample.valid = in_block;
     sample.sig_before = sample.sig_before && in_block;
-    sample.bit_now    = sample.bit_now && in_block;
-    sample.refined    = sample.refined && in_block;
+    sample.bit_now = sample.bit_now && in_block;
+    sample.refined = sample.refined && in_block;
     sample.eta        = (flags[ETA_W-1-:ETA_TAG_W] == plane) && !(KIND == PASS_SIG && r != 0) &&
         flags[j] && in_block;
     return sample;
@@ -653,24 +685,24 @@ module hd_bpc_pass
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      state           <= ST_IDLE;
-      plane           <= '1;
-      scanned         <= 1'b0;
-      stripe          <= '0;
-      group           <= '0;
-      column_in_group <= '0;
-      window_valid    <= 1'b0;
-      tail_step       <= '0;
-      load_pending    <= '0;
-      load_inflight   <= '0;
-      load_group      <= '0;
-      preload_pending <= '0;
+      state            <= ST_IDLE;
+      plane            <= '1;
+      scanned          <= 1'b0;
+      stripe           <= '0;
+      group            <= '0;
+      column_in_group  <= '0;
+      window_valid     <= 1'b0;
+      tail_step        <= '0;
+      load_pending     <= '0;
+      load_inflight    <= '0;
+      load_group       <= '0;
+      preload_pending  <= '0;
       preload_inflight <= '0;
-      preload_issued  <= 1'b0;
-      position_stripe <= '0;
-      position_column <= '0;
-      commit_stripe   <= '0;
-      commit_column   <= '0;
+      preload_issued   <= 1'b0;
+      position_stripe  <= '0;
+      position_column  <= '0;
+      commit_stripe    <= '0;
+      commit_column    <= '0;
     end else begin
       // the committed position trails the compute position by one clock,
       // which is when the visited-flag writes reach the memory
@@ -735,7 +767,7 @@ module hd_bpc_pass
         preload_issued  <= 1'b1;
         preload_pending <= rows_inside_next;
       end else begin
-        preload_pending <= preload_pending & ~(rd_grant & {WIN_ROWS{preload_slot}});
+        preload_pending <= preload_pending & ~(rd_grant &{WIN_ROWS{preload_slot}});
       end
       for (int x = 0; x < 3; x++) begin
         for (int r = 0; r < WIN_ROWS; r++) begin

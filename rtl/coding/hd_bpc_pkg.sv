@@ -13,6 +13,15 @@ package hd_bpc_pkg;
 
   localparam int unsigned BANK_W = 2;
   localparam int unsigned BANKS = 1 << BANK_W;
+
+  // Reads of a window go to the coefficient banks for the rows of the stripe
+  // and to two row memories for the rows above and below it, which hold the
+  // last and the first row of every stripe in a short form.
+  localparam int unsigned READ_BANK_W = 3;
+  localparam int unsigned READ_BANKS = BANKS + 2;
+  localparam logic [READ_BANK_W-1:0] LAST_ROWS = READ_BANK_W'(BANKS);
+  localparam logic [READ_BANK_W-1:0] FIRST_ROWS = READ_BANK_W'(BANKS + 1);
+  localparam int unsigned ETA_WRITES = 6;
   localparam int unsigned WIN_ROWS = 6;
   localparam int unsigned WIN_COLS = 12;
   localparam int unsigned ETA_TAG_W = PLANE_W;
@@ -22,6 +31,13 @@ package hd_bpc_pkg;
   localparam int unsigned SUMMARY_W = 2 * NB_W;
   localparam int unsigned SUMMARY_GROUPS = 4;
   localparam int unsigned SUMMARY_WORD_W = SUMMARY_GROUPS * SUMMARY_W;
+
+  // A row memory word holds four samples of a row as sign, ROI flag and the
+  // bit count of the magnitude, and the visited flags with the plane tag.
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned EDGE_SAMPLE_W = COUNT_W + 2;
+  localparam int unsigned EDGE_DATA_W = 4 * EDGE_SAMPLE_W;
+  localparam int unsigned EDGE_WORD_W = EDGE_DATA_W + ETA_W;
 
   // Contexts as numbered on the symbol stream
   localparam logic [CX_W-1:0] CX_SIGN_BASE = CX_W'(9);
@@ -134,6 +150,45 @@ package hd_bpc_pkg;
     sample.dist_index = aligned[5:0];
     return sample;
   endfunction
+
+  // bit count of a stored magnitude, zero for a zero magnitude
+  function automatic logic [COUNT_W-1:0] bit_count(input logic [MAG_W-1:0] magnitude);
+    logic [COUNT_W-1:0] count;
+    count = '0;
+    for (int t = 0; t < MAG_W; t++) begin
+      if (magnitude[t]) count = COUNT_W'(t + 1);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [EDGE_SAMPLE_W-1:0] edge_sample(input logic [COEF_W-1:0] word);
+    return {word[COEF_SIGN_BIT], word[COEF_ROI_BIT], bit_count(word[MAG_W-1:0])};
+  endfunction
+
+  // A sample of the row above or below a stripe is seen only through its
+  // significance, its plane bit when not yet significant, and its sign, which
+  // the bit count gives as the full magnitude does. The plane bit of a
+  // sample already significant reads as zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hd_bpc_sample_t edge_decode(input logic [EDGE_SAMPLE_W-1:0] packed_sample,
+                                                 input hd_bpc_masks_t masks);
+    hd_bpc_sample_t               sample;
+    logic                         roi;
+    logic                         low;
+    logic           [PLANE_W+1:0] count;
+    logic           [PLANE_W+1:0] shift;
+    roi               = packed_sample[COUNT_W];
+    low               = roi && masks.roi_low;
+    count             = (PLANE_W + 2)'(packed_sample[COUNT_W-1:0]);
+    shift             = (PLANE_W + 2)'(roi ? masks.shift_roi : masks.shift_bg);
+    sample            = '0;
+    sample.valid      = 1'b1;
+    sample.sig_before = low ? (count != '0) : (count >= shift + (PLANE_W + 2)'(2));
+    sample.bit_now    = !low && (count == shift + 1'b1);
+    sample.sign       = packed_sample[COUNT_W+1];
+    return sample;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Bypass codes the significance and refinement passes raw below the four
   // most significant coded planes.
