@@ -10,10 +10,11 @@ tile-parts and writes the codestream. Both take the tile at the job
 handshake with ``hd_ctrl``, which offers ``job_t2`` and ``job_cs`` together.
 
 The packets are produced by ``hd_t2_engine``. The dry run of ``hd_rate``
-does not use the engine. It builds its own walk from ``hd_t2_geom``,
-``hd_t2_iter`` and ``hd_t2_walk`` and holds its own ``hd_t2_coder``, so the
-dry run of tile n + 1 never touches the state of the real run of tile n. The
-parts of the packet stage are listed below.
+does not use the engine. It walks the packets with its own counters, uses
+``hd_t2_geom`` and ``hd_t2_iter`` for its band table and its commit sweep,
+and holds its own ``hd_t2_coder``, so the dry run of tile n + 1 never
+touches the state of the real run of tile n. The parts of the packet stage
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -21,78 +22,114 @@ parts of the packet stage are listed below.
    * - Module
      - Function
    * - ``hd_t2_engine``
-     - Job start, packet sequence, block state, packet sizes, output mux
+     - Tile set-up, the stream of walk steps, header queue, output of
+       headers and bodies, packet sizes
    * - ``hd_t2_fill``
      - Fill records of the allocation, one queue a layer
-   * - ``hd_t2_order``
-     - Geometry, packet order and precinct walk of the engine
    * - ``hd_t2_parts``
      - Packet bytes of every tile-part and every layer
    * - ``hd_t2_iter``
      - Precinct order of the node layout and packet order of the progression
    * - ``hd_t2_walk``
-     - Bands and blocks of one precinct, block index and leaf base
+     - Precinct set-up of each packet and its walk steps, one a clock
    * - ``hd_t2_ahead``
-     - Read-ahead: block state, fill record, slot addresses and port B
-       request of each walk step, and the queue of steps in flight
+     - Read-ahead: block state, fill record, slot addresses and read
+       request of each step, the blocks in flight and the queue of steps
    * - ``hd_t2_block``
-     - Block steps in walk order: truncation, contribution, state update
+     - Steps in walk order: truncation, contributions, packet open and
+       close, state update
    * - ``hd_t2_geom``
      - Block grid of every band and precinct grid of every resolution
    * - ``hd_t2_coder``
      - Header coder (section 3), one instance per engine
    * - ``hd_t2_fetch``
-     - Port B reads of byte ranges with per-beat byte offset and count
+     - Port B reads of byte ranges with per-beat byte offset and count,
+       beats held in flops or in a two-port memory
 
 1.1 Tile start
 --------------
 
 At the job handshake the engine copies the descriptor, the slot layout, the
-per-layer ``every_pass`` flags and thresholds, and then runs three steps.
+per-layer ``every_pass`` flags and thresholds, and then runs three steps at
+once.
 
-1. ``hd_t2_geom`` fills its band table, one band a clock, in block-numbering
-   order. Each entry holds the band's code-block cell range, the precinct to
-   cell shift and the index k of its first block.
-2. The block summaries are read from the pass tables, one 16-byte beat a
-   block, into the block-state memory. The node memories were cleared at the
-   end of the previous tile, one address a clock in every level, while the
-   engine waited for this one. After a reset or flush the clear runs here,
-   in parallel with the summary reads.
-3. Every precinct-band of the tile is walked, and the zero bit-plane value of
-   every block is carried up its tree as a running minimum.
+1. ``hd_t2_geom`` fills its band table in block-numbering order through a
+   three-stage pipeline, one band a clock: bounds, grids, then area and
+   table write. Each entry holds the band's code-block cell range, the
+   precinct to cell shift and the index k of its first block. The scan
+   ends with the tile's last component, so three components take 48
+   entries and about 50 clocks.
+2. The block summaries are read from the pass tables, one 16-byte read a
+   block with up to 16 reads in flight, into the block-state memory. Each
+   block keeps its pass count, zero bit-planes and final length.
+3. ``COP_CLEAR`` was sent at the end of the previous tile, or is sent here
+   after a reset or flush. It takes one clock, because the tag-tree nodes
+   are never cleared (section 3.1).
+
+The iterator then offers every precinct of the tile by component and
+resolution, and each is walked with a ``COP_LAYOUT`` step a block, which
+carries the block's zero bit-plane value up its tree as a running minimum
+and starts every node of the tile afresh. The packets follow in the same
+stream of steps as soon as the iterator has offered the last layout
+precinct.
 
 1.2 Packets
 -----------
 
-``hd_t2_walk`` visits the bands of a precinct in the order LL, HL, LH, HH
-and the blocks of each band in raster order. For every non-empty
-precinct-band it first offers a ``COP_BAND`` step and then one step a
-block. A packet is made in up to three walks.
+``hd_t2_walk`` takes the packet in hand at the iterator and sets up its
+precinct in three clocks while the iterator holds it: each of the three
+precinct-bands is clipped to the band's block grid, and two pipeline stages
+then form its leaf base, its first block index and the band's row step. The
+descriptor waits in a queue of two, so the set-up of the next packet runs
+while this one is walked. The walk visits the bands in the order LL, HL, LH,
+HH and the blocks of each band in raster order, one step a clock, with the
+next row's first block a band row further on. A packet is three walks over
+its precinct, each ending in a step of its own:
 
-1. Marking. A block with a fill record for the layer (section 1.4) takes
-   the point of the record. Otherwise a block takes every pass when the
-   layer's ``every_pass`` flag is set, or its remaining pass entries are read
-   and the block stops at its last hull point whose slope is at least the
-   layer's threshold, or at its point of the previous layer if that is
-   later. Every block is sent as ``COP_MARK``, flagged when this layer
-   includes it for the first time.
-2. Header. ``COP_OPEN`` writes SOP and the first header bit, which tells
-   whether any block contributes. For a contributing packet each block is
-   sent as ``COP_CODE``. The pass entries of a block with new passes are
-   read into a segment memory first, where a codeword segment ends at every
-   entry with the segment bit set and at the last pass of the contribution,
-   and its contribution then takes one beat a segment. The first segment
-   starts at the bytes already sent, so it also holds the rest of a pass cut
-   in an earlier layer. ``COP_CLOSE`` ends the header and writes EPH.
-   ``Nsop`` counts the tile's packets from zero.
-3. Body. Once the last header byte has left the coder, the code bytes of
-   every contributing block are read from its area and passed on in header
-   order.
+1. Marking. A ``COP_BAND`` step for every non-empty precinct-band and a
+   step a block, then an open step. A block with a fill record for the
+   layer (section 1.4) takes the point of the record. Otherwise a block
+   takes every pass when the layer's ``every_pass`` flag is set, or its
+   remaining pass entries are read and the block stops at its last hull
+   point whose slope is at least the layer's threshold, or at its point of
+   the previous layer if that is later. The step keeps the end of the
+   contribution in the block state: the record's byte count, the final
+   length, or the length of the chosen pass. Every block is sent as
+   ``COP_MARK``, flagged when this layer includes it for the first time.
+   The open step sends ``COP_OPEN``, which writes SOP and the first header
+   bit, whether any block of the packet contributes.
+2. Header. The same bands and blocks as ``COP_CODE``, then a close step
+   that sends ``COP_CLOSE``, which ends the header and writes EPH. Where the
+   component's style has neither terminate-all nor bypass, a contribution
+   is one codeword segment from the bytes already sent to the end kept by
+   the marking step, and the step leaves in one clock without a read. The
+   pass entries of a contribution that may hold several segments are read,
+   two entries a clock. A codeword segment ends at every entry with the
+   segment bit set and at the last pass of the contribution, and the
+   contribution then takes one beat for every four segments. The first
+   segment starts at the bytes already sent, so it also holds the rest of
+   a pass cut in an earlier layer. ``Nsop`` counts the tile's packets from
+   zero.
+3. Body. A step a block, which reads the block's new code bytes, and an end
+   step that marks the end of the packet's body among the reads.
 
-The steps of a walk pass through the pipeline below, one step a clock
-where nothing waits. A walk ends when its last step has left
-``hd_t2_block``, because the next walk reads the state that this one
-writes and ``COP_OPEN`` needs the result of the marking walk.
+An empty packet has no code or body walk. The open step reports the empty
+packet to the walk, which goes to the packet's close and end steps at once,
+and the steps of the two walks already in the pipeline leave without
+effect.
+
+The steps of all walks pass through the pipeline below in one stream, one
+step a clock where nothing waits. No walk waits for the one before it to
+drain. A step reads its block's state when it enters the read stage, and
+the marking step of a block writes what its code step reads, which writes
+what its body step reads, which writes what the marking step of the next
+layer reads. So the read stage keeps the blocks of the marking, code and
+body steps between itself and the block step, up to 18, and holds a step of
+a block in that list until the earlier step has left the block step.
+Within a walk every block is distinct, so the list only orders the walks
+of one precinct. The open step follows the packet's marking steps through
+the block step, so ``COP_OPEN`` knows whether the packet has a
+contribution.
 
 .. list-table::
    :header-rows: 1
@@ -100,13 +137,15 @@ writes and ``COP_OPEN`` needs the result of the marking walk.
    * - Stage
      - Module
      - Work
+   * - Set-up
+     - ``hd_t2_walk``
+     - Three clocks a packet, ahead of the walk
    * - Walk
      - ``hd_t2_walk``
-     - One block a clock along a row of a precinct-band, four clocks at
-       each row change and about ten at each band
+     - One step a clock, no clock at a row or band change
    * - Read
      - ``hd_t2_ahead``
-     - Block-state read and fill-record lookup
+     - Block-state read, blocks in flight, fill-record lookup
    * - Request
      - ``hd_t2_ahead``
      - Pass-table or code-byte address of the block, port B request
@@ -115,27 +154,25 @@ writes and ``COP_OPEN`` needs the result of the marking walk.
      - Up to 16 steps whose reads are in flight, in walk order
    * - Step
      - ``hd_t2_block``
-     - Pass entries, contribution to the coder, block-state write
+     - Pass entries, contribution or packet end to the coder, block-state
+       write
 
 A read is requested only for a step that needs data: a marking step without
-a fill record or ``every_pass``, a header step with new passes and a body
-step with new bytes. The requests of later blocks are issued while the block
-step still waits for the entries of an earlier one, so up to eight reads
-(the reader's request queue) are in flight and the read latency is paid
-about once a walk. Port B returns the beats of one ID in request order, so
-the block step takes the entries of the queue's oldest step from the reader
-without a tag. A step without a read leaves ``hd_t2_block`` in the clock in
-which it reaches the head of the queue. A step with pass entries takes one
-clock an entry and two clocks more, and each codeword segment after the
-first adds two clocks. Body beats go from the reader to the output and never
-enter the block step.
+a fill record or ``every_pass``, a code step with new passes of a component
+whose style may end a segment inside a contribution, and a body step with
+new bytes. The requests of later steps are issued while the block step
+still waits for the entries of an earlier one. A step without pass entries
+leaves ``hd_t2_block`` in the clock in which it reaches the head of the
+queue. A marking step with pass entries takes one clock a beat of two
+entries and one clock more. A code step with pass entries takes one clock a
+beat of entries, one clock, and one clock for every beat of four segments
+after the first.
 
-The body walk ends when its last read has been requested, and the next
-packet's marking walk starts while the body bytes are still leaving. Port B
-returns the body beats ahead of the next packet's pass entries, and the
-reader's beats go to the output for as long as a body read is pending. The
-next packet's header bytes wait in the coder's output register until the
-last body byte has left, so the stream keeps packet order.
+Pass entries and code bytes come from two readers (section 1.5), so the
+pass entries of the next packets never wait behind a body. A packet's
+header bytes wait in a queue of 64 beats, and its body bytes follow from
+the body reader, so the coder goes on with the next packets while a body
+leaves.
 
 1.3 Progression orders
 ----------------------
@@ -147,14 +184,19 @@ multiple of the smallest precinct step of the tile. A packet is emitted at a
 position that starts a precinct of the component and resolution, by the
 test of T.800 B.12.1.3, and the layers of that precinct follow one another.
 The smallest step is reduced over every component and resolution as a tree
-and registered at the job start, so it is off the position step.
+and registered at the job start, so it is off the position step. The
+iterator runs ahead of the walk by the descriptor queue of ``hd_t2_walk``.
+
+An iterator that finds the next position from the steps of the pairs in
+play, so that every position visited starts a precinct, was built and
+passed the unit tests, but its one-clock minimum over the pairs missed
+64 MHz by 19 ns at the slow corner (``make synth U=rate``), so this
+revision keeps the stepping iterator.
 
 With ``one_layer`` set at ``start_pkt``, ``hd_t2_iter`` offers only the
-packets of ``walk_layer``, in the order of the job's progression. The
-positional orders still step every position, but offer no packet of
-another layer. The rate stage walks each layer this way, so its fill steps
-visit the blocks in the order of the layer's packets. The engine leaves both
-inputs low.
+packets of ``walk_layer``, in the order of the job's progression. The rate
+stage's commit sweep walks each layer this way, so its fill records come in
+the order of the layer's packets. The engine leaves both inputs low.
 
 1.4 Fill records
 ----------------
@@ -165,7 +207,10 @@ point. For each such block and layer, ``hd_rate`` sends one record on
 datasheet, section 2.1). ``hd_t2_fill`` stores up to 4,096 records a tile
 and takes them only while the allocation buffer is empty, because the
 records of tile n + 1 must not overwrite those that the run of tile n still
-reads. The record memory is cleared when the run ends.
+reads. The record memory is cleared when the run ends. Records are written
+only between runs, and the head is read in every clock without a write, so
+the memory has one port. ``hd_t2_fill_chk`` asserts that no record is
+written from the clock before a run starts until the run ends.
 
 Records arrive layer by layer, so the records of each layer form one queue
 in the memory, with a read pointer a layer. A layer's records must come in
@@ -230,6 +275,27 @@ A beat never holds bytes of two packets. A header beat holds the bytes of
 one packer step (section 3.3), and body beats carry the bytes of one read
 beat aligned to bit 0.
 
+The coder's header beats enter a queue of 64 beats, a two-port memory ahead
+of four beats in flops. The last beat of each packet is marked, with an
+empty entry where ``COP_CLOSE`` adds no byte. The output takes a packet's
+header beats from the queue, then its body beats from the body reader up to
+the end step of its body walk, then the next packet's header. The queue
+also marks the first beat of a packet whose tile-part bin differs from the
+packet before, which becomes ``part_start``. Each packet's bin and layer are
+queued when its open step leaves the block step and its body bytes when its
+close step does, and both leave with the coder's size report, which adds
+the packet to its tile-part.
+
+The run has two readers on port B, each a ``hd_t2_fetch``: one for the
+summaries and pass entries with a 64-beat memory, one for code bytes with a
+128-beat memory, enough to keep a body streaming against a read latency of
+100 clocks. Each issues a burst only with room for all its beats. A burst of
+either reader is offered on the port, pass entries first, and the reader of
+every burst taken is queued (up to 64 bursts), so each returning beat goes
+to the reader of the oldest open burst. The body reads and the end steps of
+the bodies are queued in request order (up to 32), and the head tells the
+output whether the next body beat belongs to the packet in hand.
+
 The allocation from ``hd_rate`` is copied into a one-entry buffer as soon as
 it is offered, and the job of the same tile is taken only while the buffer
 is full. When the engine finishes, the sizes it counted must equal the dry
@@ -256,15 +322,16 @@ handshake of one operation a clock, and the operations are listed below.
      - Action
    * - ``COP_CLEAR``
      - none
-     - Clears every tag-tree node at tile start, one address a clock in every
-       level memory at once
+     - Starts a tile: resets the trial number and drops the node each level
+       holds, in one clock
    * - ``COP_BAND``
      - ``width``, ``height``, ``base``
      - Starts a precinct-band of ``width`` by ``height`` blocks whose leaves
        start at ``base``
    * - ``COP_LAYOUT``
      - ``x``, ``y``, ``zero_planes``
-     - Carries the block's zero bit-planes up its tree as a running minimum
+     - Carries the block's zero bit-planes up its tree as a running minimum,
+       starting each node afresh at its first block
    * - ``COP_MARK``
      - ``x``, ``y``, ``first``, ``layer``
      - Carries the layer up the inclusion tree when ``first`` is set
@@ -284,15 +351,19 @@ handshake of one operation a clock, and the operations are listed below.
      - Starts a new trial
 
 Within a band, blocks are sent in raster order, every block in every walk,
-because the coder tracks the tree rows itself. Each tree level has its own
-node memory, so one contribution a clock reads and writes every level of its
-path. The leaves of the precinct-bands of a tile occupy disjoint ranges of
-level 0 from ``base``, and the iterator places them precinct by precinct
-inside each band, so ``base`` is the band's first block index plus the
-blocks of the band before the precinct-band in that order. Level k of a
-precinct-band of n leaves holds at most floor(n (2/3)^k) nodes, because a
-level of one node is the top, so level k starts at floor(``base`` (2/3)^k)
-and no two precinct-bands overlap. A packet is sent as a
+because the coder tracks the tree rows itself and its node memories rely on
+that order (section 3.1). Each tree level has its own node memory, so one
+contribution a clock reads and writes every level of its path. The leaves
+of the precinct-bands of a tile occupy disjoint ranges of level 0 from
+``base``, and the iterator places them precinct by precinct inside each
+band, so ``base`` is the band's first block index plus the blocks of the
+band before the precinct-band in that order. Level k >= 1 of a
+precinct-band of n leaves holds at most floor(2n / (2^k + 1)) nodes, a
+bound met by a band of 2^(k-1) + 1 blocks in one row, so level k starts at
+floor(``base`` 2 / (2^k + 1)) and no two precinct-bands overlap. Every
+``COP_LAYOUT`` of a tile comes before its first ``COP_MARK`` or
+``COP_CODE``, and the layout walk visits every block of every precinct-band
+of the tile once. A packet is sent as a
 ``COP_MARK`` walk over all bands of the precinct, then ``COP_OPEN``, then a
 ``COP_CODE`` walk when ``nonempty`` is set, then ``COP_CLOSE``. The inclusion
 bit of a tree node depends on blocks later in raster order, which is why
@@ -359,8 +430,8 @@ The fields of ``hd_t2_hdr_if`` are listed below.
 3. Header Coder
 ===============
 
-``hd_t2_coder`` takes one operation of ``hd_t2_contrib_if`` a clock and
-codes it in a pipeline of 20 register stages. The stages are listed below
+``hd_t2_coder`` takes one operation of ``hd_t2_contrib_if`` a clock, with no
+stall of its own, and codes it in a pipeline of 20 register stages. The stages are listed below
 in order.
 
 .. list-table::
@@ -374,7 +445,8 @@ in order.
      - Node address of the block at every tree level
    * - Levels 12 to 0
      - ``hd_t2_level``
-     - One tag-tree level of both trees, read, update and write back
+     - One tag-tree level of both trees: node from its bank or the level's
+       register, update, write-back of the node left
    * - Leaf
      - ``hd_t2_coder``
      - Register after level 0, whose node macro is the slowest to read
@@ -396,22 +468,56 @@ one node of every level on its path and the next contribution follows a
 clock later. The levels are placed root first, and each passes its running
 lower bound to the level below, as the tag-tree coding of T.800 B.10.2
 requires. A level above the band's top level passes the contribution on
-unchanged. The previous contribution's write reaches the memory in the
-clock the next one reads it, and the two-port macro then returns the old
-word, so every level forwards its last written word.
+unchanged. Every step of a walk, ``COP_LAYOUT``, ``COP_MARK`` or
+``COP_CODE``, visits its node whether it changes it or not, so each level
+sees its nodes in the band's raster order; opens, closes, trials and band
+starts pass as idle clocks.
 
 A node word holds the value, the lower bound and the known flag of the
-inclusion tree and of the zero bit-plane tree. ``COP_LAYOUT`` and
-``COP_MARK`` lower the values, and ``COP_CODE`` advances the lower bounds up
-to the layer for inclusion and up to the value for the zero bit-planes, which
-are coded only on first inclusion.
+inclusion tree and the value and the known flag of the zero bit-plane tree,
+18 bits. ``COP_LAYOUT`` and ``COP_MARK`` lower the values, and ``COP_CODE``
+advances the lower bounds up to the layer for inclusion and up to the value
+for the zero bit-planes, which are coded only on first inclusion. Because
+every block is laid out before any coding, a zero bit-plane node's value is
+final when it is first coded, and that coding ends with the node known at
+its value, so its lower bound is zero before and the value after and is not
+stored.
 
-The node address of level k is floor(``base`` (2/3)^k), computed at
-``COP_BAND`` by a constant multiply, plus the row and column of the block's
-ancestor. The row base of every level is kept in a register and moved by the
-level's width each time the block row crosses a node boundary of that level,
-so no multiplier is used per block. The depths of the level memories are
-listed below.
+Each level's memory is two one-port banks, one for the even node addresses
+and one for the odd. The node of the level's last step is kept in a
+register, with its updates, until a step of another node comes, and only
+then is it written back; a step of the same node takes it from the register
+and reads nothing. The leaf level also writes its node back when the next
+clock brings no step, and the upper levels keep theirs over idle clocks. A
+read is therefore issued only when a step enters a new node, in the clock
+before it reaches the level, and the node left is written back in that same
+clock.
+
+* Leaf level. Consecutive steps of a band are consecutive leaves, so the
+  read and the write-back of a clock fall in different banks, and a band or
+  walk starts after an idle clock (its ``COP_BAND``, ``COP_OPEN`` or
+  ``COP_CLOSE``).
+* Upper levels. A step enters a new node either inside a row, the next node
+  on the right and so the other bank, or at the start of a row or a band.
+  There the read and the write-back can meet in one bank, and the
+  write-back then waits one clock in a one-entry buffer. The step after
+  such an entry is always in the same node (the second block of the row or
+  the band, as a level above the leaf level exists only for bands of two
+  blocks or more), so the buffer is written in that clock, before another
+  write-back can wait and before its node can be read again.
+
+The coder never stalls for its node memories. ``hd_t2_level_chk`` asserts
+that a write-back never waits behind another, that a waiting node is never
+read and that the leaf level never waits.
+
+The node address of level k is floor(``base`` F_k / 2^24), with F_k =
+ceil(2^25 / (2^k + 1)) and F_0 = 2^24, computed at ``COP_BAND`` by a
+constant multiply, plus the row and column of the block's ancestor. The row
+base of every level is kept in a register and moved by the level's width
+each time the block row crosses a node boundary of that level, so no
+multiplier is used per block. The levels hold 10,349 nodes in all, and
+their depths are listed below; the tag-tree bound is checked for every band
+of up to 4,096 blocks.
 
 .. list-table::
    :header-rows: 1
@@ -421,11 +527,21 @@ listed below.
    * - 0
      - 4,096
    * - 1 to 4
-     - 2,730, 1,820, 1,213, 809
+     - 2,730, 1,638, 910, 481
    * - 5 to 8
-     - 539, 359, 239, 159
+     - 248, 126, 63, 31
    * - 9 to 12
-     - 106, 71, 47, 31
+     - 15, 7, 3, 1
+
+The nodes are never cleared. A ``COP_LAYOUT`` step whose block sits at a
+node's first block in raster order, column and row multiples of 2^k at
+level k, is the node's first step of the tile, and it takes the cleared
+node (values at their maximum, lower bounds zero, nothing known, trial tag
+zero) in place of the word read. ``COP_CLEAR`` only resets the trial number
+and drops the node each level holds, which belongs to the tile before. The
+clear of 4,096 addresses a tile is gone. ``hd_t2_coder_chk`` asserts that
+no ``COP_LAYOUT`` follows a ``COP_MARK`` or ``COP_CODE`` of the same tile,
+and ``hd_t2_level_chk`` that a coded zero bit-plane node has a value.
 
 3.2 Header fields
 -----------------
@@ -461,8 +577,12 @@ being packed. With ``DRY`` set the bytes are counted and never offered.
 ----------
 
 With ``TRIAL`` set, each node word also holds a trial copy and an 18-bit
-trial tag, and the coder keeps a trial number that ``COP_TRIAL`` advances
-and ``COP_CLEAR`` resets. Both operations are accepted only when the tree
+trial tag, 48 bits in all, and the coder keeps a trial number that
+``COP_TRIAL`` advances and ``COP_CLEAR`` resets. A trial never lays out, so
+the copy holds what marking and coding change: the inclusion value, lower
+bound and known flag and the zero bit-plane known flag, and the zero
+bit-plane value is always the committed one. ``COP_LAYOUT`` ignores
+``trial`` and writes the committed node. Both operations are accepted only when the tree
 levels hold no operation, because an operation in them reads and stamps node
 words with the trial number of the moment. The coder of ``hd_rate`` is built
 with it, and the coder of ``hd_t2`` without it.
@@ -571,17 +691,19 @@ The ports of the two units are listed below. Every unit also has ``clk``,
      - ``hd_done_if.unit``
      - Tile completion
 
-The engine's reader queues up to eight byte ranges, keeps a 32-beat buffer
-and issues a burst only with room for all of its beats, so ``RREADY`` is
-never low while read data is offered. A burst may follow the one being
-accepted in the next clock, so a run of one-beat reads takes one clock
-each while ``ARREADY`` is high.
+Each of the engine's readers queues up to 16 byte ranges, keeps its beats
+in a two-port memory (64 beats for pass entries, 128 for code bytes) ahead
+of four in flops, and issues a burst only with room for all of its beats,
+so ``RREADY`` is never low while read data is offered. A burst may follow
+the one being accepted in the next clock, so a run of one-beat reads takes
+one clock each while ``ARREADY`` is high. ``hd_rate`` uses the same reader
+with a 32-beat queue in flops.
 
 6. Memories
 ===========
 
-The memories of one engine are listed below. ``hd_rate`` and ``hd_t2`` each
-hold one set.
+The memories of the real run are listed below. ``hd_rate`` holds its own
+node memories and block records (rate stage datasheet).
 
 .. list-table::
    :header-rows: 1
@@ -593,16 +715,34 @@ hold one set.
      - 13 level memories, 12,219 x 24 bits in all (section 3.1)
      - ``hd_ram_2p``
    * - Block state
-     - 4,096 x 84 bits
+     - 4,096 x 108 bits
      - ``hd_ram_2p``
    * - Fill records
      - 4,096 x 48 bits
+     - ``hd_ram_1p``
+   * - Codeword segments of one block, four a word
+     - 128 x 108 bits
      - ``hd_ram_2p``
-   * - Codeword segments of one block
-     - 256 x 32 bits
-     - ``hd_ram_2p``
+   * - Header queue
+     - 64 x 70 bits, and 4 x 70 bits in flops
+     - ``hd_ram_2p``, ``hd_fifo``
+   * - Reader beats, pass entries
+     - 64 x 128 bits, and 4 x 128 bits in flops
+     - ``hd_ram_2p``, ``hd_fifo``
+   * - Reader beats, code bytes
+     - 128 x 128 bits, and 4 x 128 bits in flops
+     - ``hd_ram_2p``, ``hd_fifo``
    * - Steps in flight
-     - 16 x 124 bits
+     - 16 x 166 bits
+     - ``hd_fifo``, in flops
+   * - Blocks in flight
+     - 18 x 12 bits and valid flags
+     - flops
+   * - Precinct descriptors
+     - 2 x 200 bits, and one being set up
+     - ``hd_fifo``, in flops
+   * - Reads in order: bursts, body reads
+     - 64 x 1 bit, 32 x 1 bit
      - ``hd_fifo``, in flops
    * - Band table
      - 72 entries in flops
@@ -610,10 +750,10 @@ hold one set.
 
 A node word holds the value, the lower bound and the known flag of both
 trees, and with ``TRIAL`` also a trial copy and its tag, 66 bits. A
-block-state word holds the block's pass count, zero bit-planes, Lblock, and
-the passes and length sent before and in the current layer, and whether
-the current layer's point came from a fill record. The level
-memories hold 12,219 nodes against the 8,192 of a single node memory,
+block-state word holds the block's pass count, zero bit-planes, Lblock, the
+passes and length sent before and in the current layer, whether the current
+layer's point came from a fill record, and the block's final length. The
+level memories hold 12,219 nodes against the 8,192 of a single node memory,
 because each level is sized for its own worst case.
 
 7. Verification
@@ -710,59 +850,97 @@ The bound checkers assert that the real run produces the tile-part sizes of
 the final dry run and takes every fill record, that every block summary
 loaded at tile start gives a pass count whose entries fit the slot's pass
 table (16 + 8 bytes a pass within ``table_stride``), that the head of the
-read-ahead queue holds while it waits, and that a block step never offers a
-contribution while the engine sends an open, close or clear. ``hd_t2_coder_chk`` asserts
+read-ahead queue holds while it waits, that a block step never offers an
+operation while the engine sends a clear, and that port B never offers a
+beat that the reader of its burst has no room for. ``hd_t2_coder_chk`` asserts
 the handshakes of the coder, that a clear never meets a tree operation in
-flight, and the stuffing rule over the header byte stream outside SOP and
-EPH. The trial operation is driven only through the rate stage's dry run in
+flight, that every layout step of a tile comes before its marking and
+coding, and the stuffing rule over the header byte stream outside SOP and
+EPH. ``hd_t2_level_chk``, bound to every tree level, asserts the node
+range and the bank ports of section 3.1. The trial operation is driven only through the rate stage's dry run in
 the chained tests.
 
 The testbench prints the packet stage's clocks of every tile, from the job
 handshake to the last packet byte, and their sum over the test. The sums of
-the largest tests, before and after the read-ahead pipeline and with the
-same testbench, are listed below (``make test T=t2``).
+the largest tests on the revision before the stream of walk steps and on
+this revision, with the same testbench, are listed below (``make test
+T=t2``; 30% output stalls and a read latency of 20 clocks unless the test
+sets others).
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Clocks before
-     - Clocks after
+     - Clocks now
    * - ``t2_full_tile_s13``
-     - 240,891
-     - 93,314
+     - 93,268
+     - 82,222
    * - ``t2_direct_s8``
-     - 296,353
      - 246,114
+     - 127,288
    * - ``t2_position_s9``
-     - 296,583
-     - 222,721
+     - 222,427
+     - 140,515
    * - ``t2_four_comps_direct_s21``
-     - 289,552
      - 230,380
+     - 124,520
    * - ``t2_chain_long_s3``
-     - 265,352
-     - 244,709
+     - 244,776
+     - 187,393
    * - ``t2_four_comps_s20``
-     - 263,081
-     - 209,778
+     - 209,658
+     - 129,749
+   * - ``t2_read_stall_s56``
+     - 105,549
+     - 52,739
+   * - ``t2_budget_s15``
+     - 42,154
+     - 19,320
 
-``t2_full_tile_s13`` holds 4,096 blocks of up to three passes and 544,627
-bytes, with 30% stalls and 20-clock read latency. Its tile, dry run
-included, takes 155,476 clocks against 329,528 before, and its packet stage
-is now bound by the body beats. The other tests hold blocks of up to 40 or
-148 passes, whose marking and header steps take one pass entry a clock. The
-throughput against the tile period has not been measured on the target
-tiles.
+The bound checker ``hd_t2_perf_chk`` prints a ``PERF t2`` line a tile, in
+the unit tests and at the top level. It gives the clocks from the job to
+the end of the run, the clock of the last packet byte, the packets, the
+block steps of all walks, the coder operations, the body and header beats
+on the output, the pass entries taken, and every clock charged to one cause
+in this order: ``setup`` (band table, summaries, node clear, layout walks),
+``tail`` (tile-part sizes and the node clear request), ``output`` (a beat
+leaves), ``out_stall`` (a beat waits for ``ready``), ``body_wait`` (a body
+beat is not yet read), ``fetch_wait`` (the block step waits for pass
+entries), ``coder_wait`` (the coder refuses an operation), ``iter_wait`` (no
+step is in the pipeline and the coder is empty) and ``header_wait`` (the
+output waits for the coder's next header bytes). A run bound by the output
+port shows most clocks as ``output``.
 
+On the back-to-back 64 x 64 three-component lossless tiles of
+``perf_small`` (``make perf``, 16 tiles, port B read latency 100 clocks),
+measured on commit 89bfd15, which has the position iterator that this
+revision leaves out and not the banked block-state memories, the packet
+stage takes 2,408 clocks a tile (0.196 a sample) from its first
+port B read to its last, against 11,266 (0.917 a sample) on the revision
+before. The ``PERF t2`` lines give 2,398 clocks a tile from the job to the
+end of the run against 11,459, of which 757 are set-up (summaries and
+layout walks), 1,129 output beats (about 1,065 body and 64 header beats),
+436 waits for body beats and 41 for header bytes. The tile period is 19,242
+clocks (1.566 cycles a sample) against 17,846 (1.452). The packet stage is
+idle for most of the period, which the front and coding stages now set (MQ
+busy 41.9% against 45.3%). Each tile's slot is freed about 9,000 clocks
+earlier, so the front stage of a later tile starts earlier and overlaps
+more of the coding of the two tiles before it; whether that contention
+slows the coding stage was not measured.
+
+The set-up of a tile without the node clear is bound by the summary reads,
+16 in flight against the read latency, and the first body beat of a tile
+waits one read latency. A precinct of more blocks than the body reader's
+16 requests holds the marking walk of the next packet until its own body
+has nearly left, because the body steps issue their reads in walk order.
 
 8. Synthesis
 ============
 
 ``hd_t2`` was synthesized and timed before placement at the slow corner of
-IHP SG13G2 and 64 MHz with
-``BUILD_DIR=$PWD/build/t2/syn SYNTH_JOBS=1 syn/synth.sh t2``. The results
-are listed below.
+IHP SG13G2 and 64 MHz with ``make synth U=t2``, with the banked node
+memories of section 3.1. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -770,18 +948,24 @@ are listed below.
    * - Figure
      - Value
    * - Standard cells
-     - 207,548
+     - 175,977
    * - Flops
-     - 39,109
+     - 33,108
    * - SRAM macros
-     - 61
+     - 65, 44 of them in the header coder's levels
    * - Worst setup slack
      - +0.531 ns, packer intake to the pending-bit register
+   * - Worst setup slack through the tree levels
+     - +2.199 ns, a leaf-level bank (7.05 ns access) to the leaf register
    * - Worst hold slack before placement
-     - -0.754 ns, level 9 of the header coder into its node macro
+     - -0.734 ns, block step into its segment macro
 
-The header coder's level memories take 79,000 cells and 14,300 flops, and
-``hd_t2_geom`` 29,900 cells. The read-ahead takes 11,340 cells, of which
-6,455 are its queue of 16 steps in flops, and the block step 1,931.
+The header coder's levels take 49,020 cells and 8,276 flops, against 79,000
+cells and 14,300 flops with the two-port level memories and the node clear,
+and its node memories 1.71 mm² of macros against 7.98 mm². ``hd_t2_geom``
+takes 29,870 cells. The read-ahead takes 11,340 cells, of which 6,455 are
+its queue of 16 steps in flops, and the block step 1,933.
 ``make synth`` on commit 375fdc6, before the read-ahead, gave 40,833 cells,
-9,165 flops and 6.99 ns of setup slack for ``hd_cs``.
+9,165 flops and 6.99 ns of setup slack for ``hd_cs``. ``hd_t2`` was not
+synthesized again after the stream of walk steps, the two readers and the
+header queue.

@@ -115,15 +115,27 @@ them up in the order of ``hd_t2``'s walk (section 2.1).
 ``hd_rate_blocks`` sets up the bands of a precinct once a packet, one band
 a clock through a three-stage pipeline (the precinct's cells clipped to
 the band, the products of the leaf base and of the first block, the band's
-set-up), and counts the packet's blocks. It then gives a band beat and the
-band's blocks in raster order, a beat a clock, and gives them again from
-the same set-up for the code walk, the kept and the trial run of a fill
-trial and a resumed search. For every packet the walker sends a marking
-walk of the packet's blocks, the packet start, a code walk when any block
-contributes, and the packet end. The operations are those of the packet
-stage datasheet, section 2. A packet costs its blocks twice, a band beat a
-band in each walk, the set-up and about four clocks of packet start and
-end.
+set-up), and counts the packet's blocks. It holds two set-ups in two banks.
+A walk gives a band beat and the band's blocks in raster order, a beat a
+clock, and gives them again from the same bank for the code walk, the kept
+and the trial run of a fill trial and a resumed search. For every packet
+the walker sends a marking walk of the packet's blocks, the packet start, a
+code walk when any block contributes, and the packet end. The operations
+are those of the packet stage datasheet, section 2.
+
+In the canonical walk the precinct counters move on as soon as the packet
+in hand has its bank, and the next precinct is set up in the other bank
+while the packet is walked. The next marking walk then starts in the clock
+after the packet end is taken. The code walk is started while the packet
+start waits, and is dropped when no block contributes, so its first beat
+can go in the clock after the packet start. A packet costs its blocks
+twice, a band beat a band in each walk, and two clocks of packet start and
+end, or three when no block contributes, besides the clocks in which the
+coder holds its ready low. After a packet too short to cover the next
+set-up, or where the component or resolution changes, the next marking walk
+waits for the rest of that set-up, which takes six clocks. The commit sweep, which walks the
+job's order, sets up each precinct after the packet before it ends, which
+costs about seven clocks more a packet.
 
 On a marking operation the source reads the block's record and slots and
 forms the trial contribution. A trial reads only the pass entries between
@@ -172,7 +184,7 @@ specification, section 10.3).
    exact total is that of the last sweep kept.
 3. Fill step 1, one full sweep a round. On the marking walk of each packet
    the source scans each block's window from its upper slot to its next
-   hull point, forms the byte bound of section 1.6 in one more clock and
+   hull point, forms the byte bound of section 1.6 in five more clocks and
    accepts the move while the last exact total plus the bounds accepted so
    far in the round fits the effective budget and the fill records leave
    room. An accepted block writes that point into its trial slot, and its
@@ -258,13 +270,18 @@ reasons.
   ceil(9 * d_k / 64) over the moves is at least ceil(9 D / 64), and F_k adds
   ceil(H / 8) + 1 >= ceil(h / 8) + 1 once a packet.
 
-The bound is formed by the fill step 1 sweep one block a clock, from the
-block's record (committed passes and bytes, Lblock, zero bit-planes), its
+The bound of a block with a move is formed in five registered steps while
+the block waits in the source, from the block's record (committed passes and bytes, Lblock, zero bit-planes), its
 upper slot (p_k and the header terms of that contribution), the window up to
 q_k read four entries a clock, the precinct band's tree depth and block
 count from the tables of the canonical walk, a packet flag for open and for
 a move taken, and the largest header byte count H that the tally keeps for
 the upper slot's sweep.
+The first step also takes the room left in the effective budget after the
+last exact total and the bounds accepted so far in the round, so the last
+step compares the bound with it and the decision on the marking operation
+is a registered flag. Every input holds while the block waits, because the
+round's accepted bounds change only as a block is marked.
 
 2. Commit
 =========
@@ -398,23 +415,47 @@ wrappers.
      - 4 x 2,048 x 64 bits
      - ``hd_ram_1p``
    * - Block records
-     - 4,096 x 65 bits
-     - ``hd_ram_2p``
+     - 4,096 x 56 bits
+     - ``hd_ram_banked``
    * - Contribution slots
-     - 3 x 4,096 x 77 bits
-     - ``hd_ram_2p``
+     - 3 x 4,096 x 59 bits
+     - ``hd_ram_banked``
    * - Fill marks
      - 4,096 x 5 bits
-     - ``hd_ram_2p``
+     - ``hd_ram_banked``
    * - Pass counts for loading
      - 4,096 x 8 bits
      - ``hd_ram_2p``
    * - Fill records
-     - 4,096 x 48 bits
-     - ``hd_ram_2p``
+     - 4,096 x 39 bits
+     - ``hd_ram_1p``
    * - Coder nodes
      - as in the packet stage datasheet, section 6
      - ``hd_ram_1p``
+
+``hd_ram_banked`` holds the even and the odd block indices in two one-port
+banks of 2,048 words. A read takes its bank in its clock. A write whose bank
+is read, or whose bank still has older writes waiting, goes into that bank's
+queue of three entries and is written in the next clock in which the bank is
+not read. A read of a word that waits in a queue returns the newest queued
+word, and a write in the clock of the read is not seen, as with a two-port
+memory. Along a row of a band the source reads block k + 1 in the clock
+in which it writes block k back, so the two meet different banks. Where
+blocks of one parity follow each other, across bands or rows, a write waits,
+and while a queue holds two entries the source takes no operation
+(``prepare_busy``), so a queue never overflows. This costs a clock where
+blocks of one parity meet a queue twice before it drains. The preparation
+pass reads block k while it writes block k - 1, so it never waits.
+``hd_ram_banked_chk`` asserts that no write finds its queue full.
+
+Lengths and byte counts are stored in 15 bits, because a block's bytes
+never pass its code-byte area, at most 31,168 bytes (encoder specification,
+section 9). ``hd_rate_slots_chk`` and ``hd_rate_records_chk`` assert that
+no stored length loses a bit.
+
+The commit sweep writes every fill record before the offer reads the first,
+so the fill records share one port. ``hd_rate_records_chk`` asserts that
+a read and a write never meet.
 
 5. Build State
 ==============
@@ -430,10 +471,11 @@ The state of the parts of the stage in this build is listed below.
      - Built, equal to the reference model on every budgeted T2 test
    * - Canonical walk (stage a)
      - Built: every sweep but the commit sweep walks the canonical order
-       from counters over the precinct grids, and a packet costs its blocks
-       twice (marking and code walk) and about a dozen clocks. The commit
-       sweep walks the job's order through ``hd_t2_iter`` for the order of
-       the fill records
+       from counters over the precinct grids, with the next precinct set
+       up during the packet before it, and a packet costs its blocks twice
+       (marking and code walk), its band beats twice and two or three
+       clocks (section 1.3). The commit sweep walks the job's order through
+       ``hd_t2_iter`` for the order of the fill records
    * - Bounded fill steps (stage b)
      - Built: fill step 1 is one full sweep a round with the byte bound,
        coded at the round's choices as its exact check, up to eight rounds,
@@ -452,13 +494,13 @@ The state of the parts of the stage in this build is listed below.
        packets and two runs of one packet through the coder
    * - One block a clock into the coder
      - Not built. The coder needs every inclusion mark of a packet before
-       its first code beat, so a packet is walked twice; the band set-up of
-       the next packet is not yet overlapped with the code walk of the one
-       before
+       its first code beat, and a band beat before each band's blocks, so a
+       packet is walked twice with its band beats in each walk
    * - Timing at 64 MHz, slow corner
-     - Met before placement with 0.481 ns of setup slack (219,855 cells),
-       on a path from a slot macro through the source's operation handshake
-       into the walker. Hold slack before placement is -0.650 ns.
+     - Met before placement with 0.529 ns of setup slack (215,504 cells,
+       34,063 flops, ``make synth U=rate``), on a path from a slot macro to
+       the write data of the block records. Hold slack before placement is
+       -0.713 ns.
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
      - Not measured, because ``make perf`` has no such tile yet
 
@@ -546,3 +588,14 @@ completion by step and prints one line a tile, which ``make perf`` collects::
 tile-parts, records and the offer). Fill step 1's exact check is the code
 walk of its own sweep, so its clocks count in ``fill1`` and
 ``exact_check`` stays 0.
+
+The same checker prints one line a layer as the layer's commit sweep ends,
+with the clocks of that layer from its preparation to the end of its
+commit sweep, by step::
+
+  PERF rate_layer tile=N layer=L clocks=C prepare=.. base=.. bisection=..
+    fill1=.. exact_check=.. fill2=.. fill2_trials=.. commit=.. sweeps=..
+    fallbacks=..
+
+A layer that never reaches the end of its commit sweep prints no line, so
+the last line of a stalled tile names the last layer that completed.

@@ -47,6 +47,7 @@ rtl/lib/hd_fifo.sv
 rtl/lib/hd_skid.sv
 rtl/lib/hd_ram_1p.sv
 rtl/lib/hd_ram_2p.sv
+rtl/lib/hd_ram_banked.sv
 
 // ----------------------------------------------------------------------------
 // AXI arbiters
@@ -73,6 +74,7 @@ rtl/front/hd_ingest_lane.sv
 rtl/front/hd_ingest_mix.sv
 rtl/front/hd_ingest.sv
 rtl/front/hd_dwt_out.sv
+rtl/front/hd_dwt_cmul.sv
 rtl/front/hd_dwt_vpair.sv
 rtl/front/hd_dwt_hpair.sv
 rtl/front/hd_dwt_lift.sv
@@ -112,7 +114,6 @@ rtl/packet/hd_t2_iter.sv
 rtl/packet/hd_t2_walk.sv
 rtl/packet/hd_t2_fill.sv
 rtl/packet/hd_t2_parts.sv
-rtl/packet/hd_t2_order.sv
 rtl/packet/hd_t2_ahead.sv
 rtl/packet/hd_t2_block.sv
 rtl/packet/hd_t2_engine.sv

@@ -1,0 +1,35 @@
+// =============================================================================
+// hd_state_bind.sv
+// Binds the block-state memory assertions
+// =============================================================================
+
+bind hd_ram_banked hd_ram_banked_chk u_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .overflow(overflow),
+    .deferred(deferred)
+);
+
+bind hd_rate_records hd_rate_records_chk #(
+    .STORED_LEN_W(STORED_LEN_W)
+) u_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .flush (flush),
+    .read  (read),
+    .write (held),
+    .record(write),
+    .bytes (bytes)
+);
+
+bind hd_rate_slots hd_rate_slots_chk #(
+    .STORED_LEN_W(STORED_LEN_W)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .slot_wr_en  (slot_wr_en),
+    .slot_wr_data(slot_wr_data),
+    .rec_wr_en   (rec_wr_en),
+    .rec_wr_data (rec_wr_data)
+);
