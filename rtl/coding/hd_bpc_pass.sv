@@ -277,10 +277,10 @@ module hd_bpc_pass
   assign find_go = !(window_valid && next_found && next_group == group + 1'b1 && right_next) ||
       right_landing;
 
-  // The right slot can move to the centre once its stripe rows have landed,
-  // which its columns to code are found from. Its rows above and below may
-  // still be in flight and land in the centre in the clock of the step.
-  assign right_landing = (load_pending[SLOT_R] == '0) && (load_inflight[SLOT_R][4:1] == '0);
+  // The right slot can move to the centre once all its rows are read. Rows
+  // still in flight land in the centre in the clock of the step, and the
+  // columns to code are found from them as they land.
+  assign right_landing = (load_pending[SLOT_R] == '0);
   assign right_next = (load_group[SLOT_R] == group + 1'b1);
 
   // A group whose last column needs no right neighbour, and after which the
@@ -487,19 +487,22 @@ module hd_bpc_pass
 
   assign sum_clear = (state == ST_IDLE) && start_valid;
 
+  // a sample with something to code for this pass
+  function automatic logic sample_needed(input hd_bpc_sample_t sample);
+    case (KIND)
+      PASS_SIG: return sample.valid && !sample.sig_before;
+      PASS_REF: return sample.sig_before;
+      default:  return sample.valid && !sample.sig_before && !sample.eta;
+    endcase
+  endfunction
+
   // columns with something to code for this pass, in the current and next group
   function automatic logic [3:0] columns_needed(input int first);
     logic [3:0] needed;
     needed = '0;
     for (int j = 0; j < 4; j++) begin
       for (int i = 1; i < 5; i++) begin
-        case (KIND)
-          PASS_SIG: needed[j] |= window[first+j][i].valid && !window[first+j][i].sig_before;
-          PASS_REF: needed[j] |= window[first+j][i].sig_before;
-          default:
-          needed[j] |= window[first+j][i].valid && !window[first+j][i].sig_before &&
-              !window[first+j][i].eta;
-        endcase
+        needed[j] |= sample_needed(window[first+j][i]);
       end
     end
     return needed;
@@ -515,7 +518,6 @@ module hd_bpc_pass
 
   always_comb begin
     need_here    = columns_needed(4);
-    need_right   = columns_needed(8);
     need_ahead   = need_here & ~((4'b0010 << column_in_group) - 4'b0001);
     column_any   = need_here[column_in_group];
     column_pick  = column_in_group;
@@ -523,6 +525,30 @@ module hd_bpc_pass
     column_next  = first_of(need_ahead);
     right_first  = first_of(need_right);
   end
+
+  // The first column to code is taken from the stripe rows of the centre or
+  // the right slot as they land, so a group entered by a load or a step loses
+  // no clock to reach it.
+  logic       centre_landing;
+  logic [3:0] landing_need;
+
+  always_comb begin
+    landing_need = '0;
+    need_right   = '0;
+    for (int j = 0; j < 4; j++) begin
+      for (int i = 1; i < 5; i++) begin
+        landing_need[j] |= sample_needed(
+            load_inflight[SLOT_C][i] ? landed(load_group[SLOT_C], i, j) : window[4+j][i]
+        );
+        need_right[j] |= sample_needed(
+            load_inflight[SLOT_R][i] ? landed(load_group[SLOT_R], i, j) : window[8+j][i]
+        );
+      end
+    end
+  end
+
+  assign centre_landing = (state == ST_RUN) && window_valid && (load_pending[SLOT_C] == '0) &&
+      (load_inflight[SLOT_C][4:1] != '0) && (landing_need != '0);
 
   assign column_abs = {group[5:0], column_pick};
   assign last_in_group = !column_later;
@@ -814,6 +840,7 @@ module hd_bpc_pass
               position_column <= {next_group[5:0], 2'b00};
               if (window_valid && next_group == group + 1'b1 && right_next) begin
                 // step on by one group
+                column_in_group      <= right_first;
                 window[3:0]          <= window[7:4];
                 window[7:4]          <= window[11:8];
                 load_group[SLOT_R]   <= next_group + 1'b1;
@@ -936,6 +963,10 @@ module hd_bpc_pass
           load_pending[SLOT_C] <= rows_inside;
           window               <= '0;
         end
+      end
+
+      if (centre_landing) begin
+        column_in_group <= first_of(landing_need);
       end
 
       // right slot rows landing as the window steps on
