@@ -12,6 +12,8 @@ class lane_tb_gen;
   localparam int KindSmooth = 3;
   localparam int KindSparse = 4;
   localparam int Kinds = 5;
+  // high-band noise of the target tiles, made only by the target mode
+  localparam int KindBand = 5;
 
   lane_tb_rand rng;
   hd_model_mem mem;
@@ -139,6 +141,14 @@ class lane_tb_gen;
         return (value > top) ? top : int'(value);
       end
       KindSparse: return rng.chance(6) ? int'(rng.next() & top) : 0;
+      KindBand: begin
+        // four uniform draws give a bell shape, about 2^(Mb - 6) wide
+        value = 0;
+        for (int i = 0; i < 4; i++) value = value + rng.below(1 << (mb - 5));
+        value = (value > 2 * (1 << (mb - 5))) ? value - 2 * (1 << (mb - 5)) :
+            2 * (1 << (mb - 5)) - value;
+        return (value > top) ? top : int'(value);
+      end
       default: return 0;
     endcase
   endfunction
@@ -253,6 +263,7 @@ class lane_tb_gen;
       KindNoise:  return "noise";
       KindBright: return "bright";
       KindSmooth: return "smooth";
+      KindBand:   return "band";
       default:    return "sparse";
     endcase
   endfunction
@@ -303,6 +314,10 @@ class lane_tb_gen;
             pick_style(),
             roi
         );
+      end
+      "target": begin
+        // 64 x 64 high-band blocks of 12-bit lossless target tiles
+        return make(side_max, side_max, 14, rng.range(1, 3), KindBand, pick_style(), roi);
       end
       "mb": begin
         return make(
