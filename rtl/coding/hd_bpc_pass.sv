@@ -118,8 +118,6 @@ module hd_bpc_pass
   logic                                           mark_new;
   logic                                           run_step;
   state_e                                         stripe_state;
-  logic                                           find_go;
-  logic                                           right_landing;
   logic                                           step_on;
   logic                                           window_shift;
   logic                                           right_next;
@@ -250,7 +248,7 @@ module hd_bpc_pass
   );
 
   assign plane_start = (state == ST_IDLE) && start_valid;
-  assign stripe_step = run_step || (((state == ST_FIND) || leave_direct) && find_go && !next_found &&
+  assign stripe_step = run_step || (((state == ST_FIND) || leave_direct) && !next_found &&
       (stripe + 1'b1 < stripes));
   assign take_here = fetched && ((state == ST_WAIT_HERE) || (stripe_step && KIND != PASS_SIG));
   assign take_below = fetched && ((state == ST_WAIT_BELOW) ||
@@ -271,16 +269,11 @@ module hd_bpc_pass
   logic                     preload_ok;
   logic                     preload_slot;
 
-  // Reads not yet issued are dropped when the window is left, and a read in
-  // flight lands in the clock of the step, before the window is replaced.
-  // Only a step by one group waits, for the right slot that it keeps.
-  assign find_go = !(window_valid && next_found && next_group == group + 1'b1 && right_next) ||
-      right_landing;
-
-  // The right slot can move to the centre once all its rows are read. Rows
-  // still in flight land in the centre in the clock of the step, and the
-  // columns to code are found from them as they land.
-  assign right_landing = (load_pending[SLOT_R] == '0);
+  // Reads not yet issued are dropped when the window is left, except those of
+  // the right slot when it moves to the centre, whatever its reads have
+  // reached. Its rows in flight land in the centre in the clock of the step,
+  // and its reads granted in that clock or not yet issued go on as reads of
+  // the centre.
   assign right_next = (load_group[SLOT_R] == group + 1'b1);
 
   // A group whose last column needs no right neighbour, and after which the
@@ -288,11 +281,11 @@ module hd_bpc_pass
   // slot instead, which then moves to the centre when the group is left.
   assign look_ahead = (state == ST_RUN) && here_loaded && !need_here[3] && !need_next &&
       next_found && (next_group != group + 1'b1) && right_next && !last_group;
-  assign enter_far = (next_found && leave_direct) || ((state == ST_FIND) && find_go && next_found &&
+  assign enter_far = (next_found && leave_direct) || ((state == ST_FIND) && next_found &&
       !(window_valid && next_group == group + 1'b1 && right_next));
-  assign right_ahead = window_valid && (load_group[SLOT_R] == next_group) && right_landing;
+  assign right_ahead = window_valid && (load_group[SLOT_R] == next_group);
   assign window_shift = ((state == ST_RUN) && column_go && step_on) ||
-      ((state == ST_FIND) && find_go && next_found && window_valid && next_group == group + 1'b1 &&
+      ((state == ST_FIND) && next_found && window_valid && next_group == group + 1'b1 &&
        right_next) || (enter_far && right_ahead);
 
   // Each window row is read for the first slot that waits for it, in the
@@ -526,6 +519,18 @@ module hd_bpc_pass
     right_first  = first_of(need_right);
   end
 
+  // reads of the right slot granted in this clock, which a step hands to the centre
+  logic [WIN_ROWS-1:0] right_granted;
+  logic                right_complete;
+
+  always_comb begin
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      right_granted[r] = rd_grant[r] && !preload_slot && (row_slot[r] == 2'(SLOT_R));
+    end
+  end
+
+  assign right_complete = (load_pending[SLOT_R][4:1] == '0);
+
   // The first column to code is taken from the stripe rows of the centre or
   // the right slot as they land, so a group entered by a load or a step loses
   // no clock to reach it.
@@ -573,13 +578,12 @@ module hd_bpc_pass
   // The next group is needed, so the window steps on without a search. New
   // significance of this column is left to the search, to keep the
   // significance chain off the window shift.
-  assign step_on = last_in_group && (group + 1'b1 < groups) && need_next && right_next &&
-      right_landing;
+  assign step_on = last_in_group && (group + 1'b1 < groups) && need_next && right_next;
 
   // A group left for a later one that is not next to it, or for the next
   // stripe, is left without a search clock. The significance pass searches
   // after a column with new significance, which changes the groups to visit.
-  assign leave_direct = (state == ST_RUN) && find_go &&
+  assign leave_direct = (state == ST_RUN) &&
       (group_done || (column_go && last_in_group && !step_on && !run_step)) &&
       !(KIND == PASS_SIG && column_go && column_new_sig) &&
       (next_found ? (next_group != group + 1'b1) : (stripe + 1'b1 < stripes));
@@ -832,42 +836,46 @@ module hd_bpc_pass
         end
 
         ST_FIND: begin
-          if (find_go) begin
-            if (next_found) begin
-              state           <= ST_RUN;
-              column_in_group <= '0;
-              position_stripe <= stripe;
-              position_column <= {next_group[5:0], 2'b00};
-              if (window_valid && next_group == group + 1'b1 && right_next) begin
-                // step on by one group
-                column_in_group      <= right_first;
-                window[3:0]          <= window[7:4];
-                window[7:4]          <= window[11:8];
-                load_group[SLOT_R]   <= next_group + 1'b1;
-                load_pending[SLOT_R] <= (next_group + 1'b1 < groups) ? rows_inside : '0;
-                for (int c = 8; c < 12; c++) begin
-                  window[c] <= '0;
-                end
+          if (next_found) begin
+            state           <= ST_RUN;
+            column_in_group <= '0;
+            position_stripe <= stripe;
+            position_column <= {next_group[5:0], 2'b00};
+            if (window_valid && next_group == group + 1'b1 && right_next) begin
+              // step on by one group
+              column_in_group       <= right_complete ? right_first : 2'd0;
+              load_pending[SLOT_L]  <= '0;
+              load_inflight[SLOT_L] <= '0;
+              load_group[SLOT_C]    <= load_group[SLOT_R];
+              load_pending[SLOT_C]  <= load_pending[SLOT_R] & ~right_granted;
+              load_inflight[SLOT_C] <= right_granted;
+              load_inflight[SLOT_R] <= '0;
+              window[3:0]           <= window[7:4];
+              window[7:4]           <= window[11:8];
+              load_group[SLOT_R]    <= next_group + 1'b1;
+              load_pending[SLOT_R]  <= (next_group + 1'b1 < groups) ? rows_inside : '0;
+              for (int c = 8; c < 12; c++) begin
+                window[c] <= '0;
               end
-              group        <= next_group;
-              window_valid <= 1'b1;
-            end else if (stripe + 1'b1 < stripes) begin
-              stripe          <= stripe + 1'b1;
-              window_valid    <= 1'b0;
-              position_stripe <= stripe + 1'b1;
-              position_column <= '0;
-              state           <= stripe_state;
-              preload_issued  <= 1'b0;
-              preload_pending <= '0;
-              load_pending    <= '0;
-            end else begin
-              load_pending    <= '0;
-              state           <= ST_TAIL;
-              scanned         <= 1'b1;
-              tail_step       <= (KIND == PASS_CLEAN && style[STYLE_SEGSYM]) ? 3'd0 : 3'd4;
-              position_stripe <= stripes;
-              position_column <= '0;
             end
+            group        <= next_group;
+            window_valid <= 1'b1;
+          end else if (stripe + 1'b1 < stripes) begin
+            stripe          <= stripe + 1'b1;
+            window_valid    <= 1'b0;
+            position_stripe <= stripe + 1'b1;
+            position_column <= '0;
+            state           <= stripe_state;
+            preload_issued  <= 1'b0;
+            preload_pending <= '0;
+            load_pending    <= '0;
+          end else begin
+            load_pending    <= '0;
+            state           <= ST_TAIL;
+            scanned         <= 1'b1;
+            tail_step       <= (KIND == PASS_CLEAN && style[STYLE_SEGSYM]) ? 3'd0 : 3'd4;
+            position_stripe <= stripes;
+            position_column <= '0;
           end
         end
 
@@ -882,13 +890,20 @@ module hd_bpc_pass
             if (!last_in_group) begin
               column_in_group <= column_next;
             end else if (step_on) begin
-              window[3:0]          <= window[7:4];
-              window[7:4]          <= window[11:8];
-              window[11:8]         <= '0;
-              group                <= group + 1'b1;
-              column_in_group      <= right_first;
-              load_group[SLOT_R]   <= group + 8'd2;
-              load_pending[SLOT_R] <= (group + 8'd2 < groups) ? rows_inside : '0;
+              // a left-slot read not yet landed belongs to the group left behind
+              load_pending[SLOT_L]  <= '0;
+              load_inflight[SLOT_L] <= '0;
+              load_group[SLOT_C]    <= load_group[SLOT_R];
+              load_pending[SLOT_C]  <= load_pending[SLOT_R] & ~right_granted;
+              load_inflight[SLOT_C] <= right_granted;
+              load_inflight[SLOT_R] <= '0;
+              window[3:0]           <= window[7:4];
+              window[7:4]           <= window[11:8];
+              window[11:8]          <= '0;
+              group                 <= group + 1'b1;
+              column_in_group       <= right_complete ? right_first : 2'd0;
+              load_group[SLOT_R]    <= group + 8'd2;
+              load_pending[SLOT_R]  <= (group + 8'd2 < groups) ? rows_inside : '0;
             end else if (run_step) begin
               stripe          <= stripe + 1'b1;
               window_valid    <= 1'b0;
@@ -953,11 +968,13 @@ module hd_bpc_pass
         group                <= next_group;
         window_valid         <= 1'b1;
         if (right_ahead) begin
-          column_in_group      <= right_first;
-          load_pending[SLOT_C] <= '0;
-          window[3:0]          <= '0;
-          window[7:4]          <= window[11:8];
-          window[11:8]         <= '0;
+          column_in_group       <= right_complete ? right_first : 2'd0;
+          load_pending[SLOT_C]  <= load_pending[SLOT_R] & ~right_granted;
+          load_inflight[SLOT_C] <= right_granted;
+          load_inflight[SLOT_R] <= '0;
+          window[3:0]           <= '0;
+          window[7:4]           <= window[11:8];
+          window[11:8]          <= '0;
         end else begin
           column_in_group      <= '0;
           load_pending[SLOT_C] <= rows_inside;
