@@ -365,22 +365,22 @@ Inside a visited group an engine codes only the columns that hold a sample
 for it: one not yet significant for the significance pass, one significant
 for the refinement pass, and one neither significant nor visited for the
 cleanup pass. The next such column is found while the current one is coded, so
-a column without one costs nothing, except that a group entered after a
-search takes a clock to reach its first such column.
+a column without one costs nothing. The first such column of a group is
+found from its stripe rows in the clock in which they land, whether they land
+in the centre after a load or in the right slot as the window steps onto it.
 
 The next group is taken in the clock in which the engine codes the last
 column it needs in its group, or finds that the group needs none. When that
-group is the next one in order and the stripe rows of the right slot have
-landed, the window steps on by one group, and rows above and below the stripe
-still in flight land in the new centre in the same clock. When it is further
-on, the window is loaded anew, except that the centre comes from the right
-slot when that slot has already read the group. A group whose fourth column
-is not coded, and after which the next group is not visited, reads the next
-visited group into its right slot for this purpose. When no later group of
-the stripe is visited,
-the engine enters the next stripe. A significance-pass column that makes a
-sample significant changes the groups to visit, so after it the choice takes
-a search clock, as it does when the right slot has not landed.
+group is the next one in order and every row of the right slot has been read,
+the window steps on by one group, and rows still in flight land in the new
+centre in the same clock. When it is further on, the window is loaded anew,
+except that the centre comes from the right slot when that slot has already
+read the group. A group whose fourth column is not coded, and after which the
+next group is not visited, reads the next visited group into its right slot
+for this purpose. When no later group of the stripe is visited, the engine
+enters the next stripe. A significance-pass column that makes a sample
+significant changes the groups to visit, so after it the choice takes a
+search clock, as it does when a row of the right slot has not been read.
 
 While an engine codes the last group of a stripe, the right slot of its
 window holds no neighbour, and the engine loads the first group of the next
@@ -478,7 +478,7 @@ blocks is specified.
    * - Measurement
      - Result
    * - Dense 12-bit noise, 64 x 64, three blocks
-     - 0.964 symbols a clock
+     - 0.968 symbols a clock
    * - One bright pixel, 64 x 64, 12 planes
      - 1,169 to 1,193 clocks a plane, bound 1,216
 
@@ -490,15 +490,15 @@ The width test gives the figures below, for blocks 64 rows high.
    * - Block width
      - Symbols a clock
    * - 4
-     - 0.868
+     - 0.875
    * - 8
-     - 0.928
+     - 0.931
    * - 16
-     - 0.950
+     - 0.956
    * - 32
-     - 0.960
+     - 0.964
    * - 64
-     - 0.963
+     - 0.968
 
 With the eight banks of 128 words of the revision before, the same tests gave
 0.960 symbols a clock, 1,162 to 1,186 clocks a plane and 0.869, 0.923, 0.941,
