@@ -480,7 +480,8 @@ module hd_bpc_pass
 
   assign sum_clear = (state == ST_IDLE) && start_valid;
 
-  // a sample with something to code for this pass
+  // a sample with something to code for this pass, which reads few of its fields
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic sample_needed(input hd_bpc_sample_t sample);
     case (KIND)
       PASS_SIG: return sample.valid && !sample.sig_before;
@@ -488,6 +489,7 @@ module hd_bpc_pass
       default:  return sample.valid && !sample.sig_before && !sample.eta;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // columns with something to code for this pass, in the current and next group
   function automatic logic [3:0] columns_needed(input int first);
