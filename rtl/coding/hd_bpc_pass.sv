@@ -119,6 +119,7 @@ module hd_bpc_pass
   logic                                           run_step;
   state_e                                         stripe_state;
   logic                                           step_on;
+  logic                                           step_now;
   logic                                           window_shift;
   logic                                           right_next;
   logic                                           right_ahead;
@@ -284,9 +285,9 @@ module hd_bpc_pass
   assign enter_far = (next_found && leave_direct) || ((state == ST_FIND) && next_found &&
       !(window_valid && next_group == group + 1'b1 && right_next));
   assign right_ahead = window_valid && (load_group[SLOT_R] == next_group);
-  assign window_shift = ((state == ST_RUN) && column_go && step_on) ||
-      ((state == ST_FIND) && next_found && window_valid && next_group == group + 1'b1 &&
-       right_next) || (enter_far && right_ahead);
+  assign step_now = ((state == ST_RUN) && column_go && step_on) ||
+      ((state == ST_FIND) && next_found && window_valid && next_group == group + 1'b1 && right_next);
+  assign window_shift = step_now || (enter_far && right_ahead);
 
   // Each window row is read for the first slot that waits for it, in the
   // order centre, left, right, so the slots' reads overlap in the banks.
@@ -809,6 +810,24 @@ module hd_bpc_pass
         end
       end
 
+      // Step on by one group. The right slot moves to the centre with its
+      // reads, and a left-slot read not yet landed belongs to the group left
+      // behind. The significance pass writes its visited flags after this.
+      if (step_now) begin
+        group                 <= group + 1'b1;
+        column_in_group       <= right_complete ? right_first : 2'd0;
+        load_pending[SLOT_L]  <= '0;
+        load_inflight[SLOT_L] <= '0;
+        load_group[SLOT_C]    <= load_group[SLOT_R];
+        load_pending[SLOT_C]  <= load_pending[SLOT_R] & ~right_granted;
+        load_inflight[SLOT_C] <= right_granted;
+        load_group[SLOT_R]    <= group + 8'd2;
+        load_pending[SLOT_R]  <= (group + 8'd2 < groups) ? rows_inside : '0;
+        load_inflight[SLOT_R] <= '0;
+        window[3:0]           <= window[7:4];
+        window[7:4]           <= window[11:8];
+        window[11:8]          <= '0;
+      end
 
       case (state)
         ST_IDLE: begin
@@ -840,28 +859,10 @@ module hd_bpc_pass
         ST_FIND: begin
           if (next_found) begin
             state           <= ST_RUN;
-            column_in_group <= '0;
             position_stripe <= stripe;
             position_column <= {next_group[5:0], 2'b00};
-            if (window_valid && next_group == group + 1'b1 && right_next) begin
-              // step on by one group
-              column_in_group       <= right_complete ? right_first : 2'd0;
-              load_pending[SLOT_L]  <= '0;
-              load_inflight[SLOT_L] <= '0;
-              load_group[SLOT_C]    <= load_group[SLOT_R];
-              load_pending[SLOT_C]  <= load_pending[SLOT_R] & ~right_granted;
-              load_inflight[SLOT_C] <= right_granted;
-              load_inflight[SLOT_R] <= '0;
-              window[3:0]           <= window[7:4];
-              window[7:4]           <= window[11:8];
-              load_group[SLOT_R]    <= next_group + 1'b1;
-              load_pending[SLOT_R]  <= (next_group + 1'b1 < groups) ? rows_inside : '0;
-              for (int c = 8; c < 12; c++) begin
-                window[c] <= '0;
-              end
-            end
-            group        <= next_group;
-            window_valid <= 1'b1;
+            group           <= next_group;
+            window_valid    <= 1'b1;
           end else if (stripe + 1'b1 < stripes) begin
             stripe          <= stripe + 1'b1;
             window_valid    <= 1'b0;
@@ -891,21 +892,6 @@ module hd_bpc_pass
             position_column <= column_abs + 1'b1;
             if (!last_in_group) begin
               column_in_group <= column_next;
-            end else if (step_on) begin
-              // a left-slot read not yet landed belongs to the group left behind
-              load_pending[SLOT_L]  <= '0;
-              load_inflight[SLOT_L] <= '0;
-              load_group[SLOT_C]    <= load_group[SLOT_R];
-              load_pending[SLOT_C]  <= load_pending[SLOT_R] & ~right_granted;
-              load_inflight[SLOT_C] <= right_granted;
-              load_inflight[SLOT_R] <= '0;
-              window[3:0]           <= window[7:4];
-              window[7:4]           <= window[11:8];
-              window[11:8]          <= '0;
-              group                 <= group + 1'b1;
-              column_in_group       <= right_complete ? right_first : 2'd0;
-              load_group[SLOT_R]    <= group + 8'd2;
-              load_pending[SLOT_R]  <= (group + 8'd2 < groups) ? rows_inside : '0;
             end else if (run_step) begin
               stripe          <= stripe + 1'b1;
               window_valid    <= 1'b0;
@@ -915,7 +901,7 @@ module hd_bpc_pass
               preload_issued  <= 1'b0;
               preload_pending <= '0;
               load_pending    <= '0;
-            end else begin
+            end else if (!step_on) begin
               state <= ST_FIND;
             end
             if (KIND == PASS_SIG && !preload_step) begin
