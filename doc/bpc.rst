@@ -371,16 +371,18 @@ in the centre after a load or in the right slot as the window steps onto it.
 
 The next group is taken in the clock in which the engine codes the last
 column it needs in its group, or finds that the group needs none. When that
-group is the next one in order and every row of the right slot has been read,
-the window steps on by one group, and rows still in flight land in the new
-centre in the same clock. When it is further on, the window is loaded anew,
-except that the centre comes from the right slot when that slot has already
-read the group. A group whose fourth column is not coded, and after which the
-next group is not visited, reads the next visited group into its right slot
-for this purpose. When no later group of the stripe is visited, the engine
-enters the next stripe. A significance-pass column that makes a sample
-significant changes the groups to visit, so after it the choice takes a
-search clock, as it does when a row of the right slot has not been read.
+group is the next one in order, the window steps on by one group. When it is
+further on, the window is loaded anew, except that the centre comes from the
+right slot when that slot holds the group. A group whose fourth column is not
+coded, and after which the next group is not visited, reads the next visited
+group into its right slot for this purpose. The right slot moves to the
+centre whatever its reads have reached. Its rows in flight land in the new
+centre in the same clock, and its reads granted in that clock or not yet
+issued go on as reads of the centre. Left-slot reads not yet landed are
+dropped at a step, because they belong to the group left behind. When no
+later group of the stripe is visited, the engine enters the next stripe. A
+significance-pass column that makes a sample significant changes the groups
+to visit, so after it the choice takes a search clock.
 
 While an engine codes the last group of a stripe, the right slot of its
 window holds no neighbour, and the engine loads the first group of the next
@@ -478,7 +480,7 @@ blocks is specified.
    * - Measurement
      - Result
    * - Dense 12-bit noise, 64 x 64, three blocks
-     - 0.968 symbols a clock
+     - 0.969 symbols a clock
    * - One bright pixel, 64 x 64, 12 planes
      - 1,169 to 1,193 clocks a plane, bound 1,216
 
@@ -490,15 +492,15 @@ The width test gives the figures below, for blocks 64 rows high.
    * - Block width
      - Symbols a clock
    * - 4
-     - 0.875
+     - 0.877
    * - 8
      - 0.931
    * - 16
      - 0.956
    * - 32
-     - 0.964
+     - 0.965
    * - 64
-     - 0.968
+     - 0.969
 
 With the eight banks of 128 words of the revision before, the same tests gave
 0.960 symbols a clock, 1,162 to 1,186 clocks a plane and 0.869, 0.923, 0.941,
@@ -516,8 +518,8 @@ section 11.
 The coder is synthesized inside one lane by ``syn/synth.sh lane`` (``make
 synth U=lane``), which keeps the hierarchy so that each sub-unit is counted
 on its own. Cell counts are standard cells including flops, with the SRAM
-macros left out. The coder of this revision and the one before it give the
-figures below, each from one run.
+macros left out. The eight-bank coder of the revision before and the coder
+of this revision give the figures below, each from one run.
 
 .. list-table::
    :header-rows: 1
@@ -528,8 +530,8 @@ figures below, each from one run.
      - Flops now
    * - Pass engines, three, with their skip, emit and column modules
      - 34,090
-     - 32,300
-     - 4,096
+     - 31,732
+     - 4,108
    * - Stripe summary
      - 3 (one macro)
      - 3 (one macro)
@@ -542,19 +544,26 @@ figures below, each from one run.
      - 24 (24 macros)
      - 12 (12 macros)
      - 0
+   * - Row memories
+     - none
+     - 12 (4 macros)
+     - 0
    * - Bank decode, arbiter, summary scan and drain
      - 17,705
-     - 11,405
-     - 213
+     - 13,112
+     - 277
    * - ``hd_bpc``
      - 52,923
-     - 44,821
-     - 4,603
+     - 45,972
+     - 4,679
 
 Four banks halve the sample decoders at the banks and the bank choice of
-every window row and of the summary scan. The engines gain their per-row slot
-choice, the group-wise visited-flag word and the search-free group changes,
-and lose the visited-flag masks and the last-group register.
+every window row and of the summary scan. The row memories add eight short
+decoders, two read ports to the arbiter and the scan's writes of the first
+and last rows. The engines take the rows above and below from the row
+memories without a bank choice, and gain the per-row slot choice, the
+group-wise visited-flag word, the column search on landing rows and the
+hand-over of the right slot at a step.
 
 The macros of the coder are listed below with their areas from the PDK's
 LEF files.
@@ -568,24 +577,32 @@ LEF files.
    * - Coefficient banks
      - 8 x (128 x 138), 24 macros of 256 x 48, 1,700,400 square microns
      - 4 x (256 x 138), 12 macros of 256 x 48, 850,200 square microns
+   * - Row memories
+     - none
+     - 2 x (256 x 38), each one 256 x 8 and one 256 x 32 macro, 134,070
+       square microns
    * - Stripe summary
      - 256 x 48 (64 words used), one macro, 70,850 square microns
      - unchanged
+   * - ``hd_bpc``
+     - 25 macros, 1,771,250 square microns
+     - 17 macros, 1,055,120 square microns
 
 The eight banks of 128 words filled half of each macro, because the PDK has
 no bit-masked macro of 128 words. The four banks of 256 words fill theirs.
 An earlier trial of four banks with the address hash of the eight-bank layout
 needed three clocks for a quarter of the windows and coded the single bright
-pixel at 1,334 clocks a plane. The bank sum of section 3 gives every window
-two clocks, and the bright pixel stays under its bound with the preload
-started as the last group is entered and the drained pass served first.
+pixel at 1,334 clocks a plane. With the bank sum of section 3 alone a window
+took two clocks. The row memories serve the rows above and below, so every
+window is read in one clock and the bright pixel takes 1,169 to 1,193 clocks
+a plane against its bound of 1,216.
 
 The worst setup path runs from a coefficient bank through the summary scan
-into its count register (``save_max``), through 21 gates, with 3.07 ns of
-slack at 64 MHz and the slow corner before placement. Hold fails by 0.98 ns
+into its count register (``save_max``), through 21 gates, with 3.13 ns of
+slack at 64 MHz and the slow corner before placement. Hold fails by 0.96 ns
 before placement, as before, on paths that the clock tree and hold repair
 of the layout must fix.
 
 The budget of 60,000 cells is set for the whole lane, of which this coder
-takes 44,821 cells. The parts that remain largest are listed in
+takes 45,972 cells. The parts that remain largest are listed in
 Hoddesdon-J2K Block-Coding Lane Units, section 8.

@@ -195,6 +195,16 @@ clocks of ``rst_n`` low instead, and the slave drops its outstanding bursts
 with the lane. The next block is filled as soon as ``idle`` rises after the
 flush or reset and is checked in full.
 
+3.8 High-Band Blocks of the Target Tiles
+----------------------------------------
+
+In ``target`` mode every block is 64 x 64 with Mb 14 in the HL, LH or HH
+band. Each magnitude is the distance from 2^(Mb-4) of the sum of four
+uniform draws below 2^(Mb-5), so the blocks code about ten planes at close
+to eleven pairs a sample, as the blocks of the target tiles do. The test
+fills without gaps, so the lost clocks that the lane's perf checker prints
+come from the lane alone.
+
 4. Checks
 =========
 
@@ -279,7 +289,7 @@ The plusargs are listed below.
      - random
      - ``random``, ``sweep`` (every shape, Mb, band and data kind in turn),
        ``data`` (full-size blocks of each kind first), ``mb`` (Mb 1 to 30 in
-       turn), ``carry``, ``roi_max``, ``t4`` or ``ff``
+       turn), ``carry``, ``roi_max``, ``t4``, ``ff`` or ``target``
    * - ``+style=N``
      - 0
      - Style flags, -1 for a random combination or -2 for combination
@@ -379,16 +389,17 @@ The tests of ``tests.list`` are listed below. They run with
        termination
    * - ``lane_tb_carry_s66``
      - A second carry search of section 3.2
+   * - ``lane_tb_target_s70``
+     - 12 blocks of section 3.8, filled without gaps
 
 7. Results
 ==========
 
 The whole list was run by ``make test T=lane_tb`` on the lane of this
-revision, which registers the counts of the summary scan, decodes samples
-by one shift, keeps the stripe summary in a one-port memory and stores only
-N in the pass-length entries. All 34 tests passed. The longest were
-``lane_tb_roi_max_mix_s32`` (68 s) and ``lane_tb_roi_max_s31`` (52 s), on a
-machine shared with other jobs.
+revision, which holds the coefficients in four banks and the rows above and
+below each stripe in two row memories. All 35 tests passed. The longest were
+``lane_tb_roi_max_mix_s32`` (21 s) and ``lane_tb_roi_max_s31`` (17 s), on
+a machine shared with other jobs.
 
 7.1 Known issues
 ----------------
@@ -403,4 +414,6 @@ end of a raw segment under predictable termination, are fixed in the lane
 
 The lane was built only with ``CB_MAX_LOG2`` of 6. Error responses on port B
 are not sent, because the lane has no error output and the error path
-belongs to the controller. Throughput of the lane is not measured here.
+belongs to the controller. No throughput figure is checked here.
+``lane_tb_target_s70`` only prints the lane's lost clocks by cause, which
+Hoddesdon-J2K Block-Coding Lane Units, section 9, gives.
