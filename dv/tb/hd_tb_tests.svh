@@ -1468,13 +1468,18 @@ class hd_tb_tests;
     end
   endtask
 
-  // Three-component 12-bit tiles (256 x 256 unless given), five levels,
-  // measured after the first tile. The 9/7 case uses ICT, steps of one unit
-  // at the band's gain and sixteen budgeted layers spaced by about 0.4 octaves.
-  task run_perf(string name, bit lossy, int block_log2, int tile_side = 256, int tile_count = 4);
+  // 12-bit tiles (three components with MCT and 256 x 256 unless given),
+  // five levels, measured after the first tile. The 9/7 case uses ICT,
+  // steps of one unit at the band's gain and sixteen budgeted layers spaced
+  // by about 0.4 octaves. A run of one tile is measured on that tile, from
+  // the start of the run.
+  task run_perf(string name, bit lossy, int block_log2, int tile_side = 256, int tile_count = 4,
+                int ncomp = 3);
     hd_tb_job jobs[$];
     hd_tb_entry entries[$];
-    hd_tb_job base_job = lossless_job(name, 3, 12, 0, 5, block_log2, block_log2);
+    hd_tb_job base_job = lossless_job(name, ncomp, 12, 0, 5, block_log2, block_log2);
+    int first_measured = (tile_count > 1) ? 1 : 0;
+    int measured = tile_count - first_measured;
     hd_tb_image image;
     bit [31:0] cycles, coding, mq_active, lane_busy, tiles;
     real noise = 256.0;
@@ -1489,7 +1494,7 @@ class hd_tb_tests;
     if (!env.max_cycles_given) env.max_cycles = 40_000_000;
     // A target tile takes about 200,000 clocks in the front stage alone
     env.stall_cycles = 2_000_000;
-    base_job.mct = 1;
+    base_job.mct = ncomp >= 3;
     env.gen.offset_max = 0;
     base_job.xosiz = 0;
     base_job.yosiz = 0;
@@ -1503,7 +1508,7 @@ class hd_tb_tests;
     samples = base_job.samples();
     if (lossy) begin
       base_job.layers = 16;
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < ncomp; c++) begin
         base_job.comp[c].irreversible = 1;
         for (int b = 0; b < 16; b++) begin
           base_job.comp[c].step_exp[b]  = 12 + hd_tb_random_job::band_gain(b);
@@ -1543,8 +1548,8 @@ class hd_tb_tests;
     fork
       env.run_jobs(jobs, entries);
       begin
-        while (env.scoreboard.finished.size() < 1) env.wait_cycles(16);
-        env.regs.write(REG_PERF_CTRL, hd_tb_regs::mask(M_PERF_CLEAR));
+        while (env.scoreboard.finished.size() < first_measured) env.wait_cycles(16);
+        if (first_measured > 0) env.regs.write(REG_PERF_CTRL, hd_tb_regs::mask(M_PERF_CLEAR));
       end
     join
     foreach (entries[i]) pairs += entries[i].expected.pairs;
@@ -1561,7 +1566,7 @@ class hd_tb_tests;
       longint rate = stage_first[t][STAGE_PACKET] - stage_first[t][STAGE_RATE];
       longint packet = stage_last[t][STAGE_PACKET] - stage_first[t][STAGE_PACKET];
       longint packet_free = (t == 0) ? 0 : stage_last[t-1][STAGE_PACKET];
-      if (t > 0) begin
+      if (t >= first_measured) begin
         rate_sum += rate;
         packet_sum += packet;
       end
@@ -1574,13 +1579,13 @@ class hd_tb_tests;
     end
 
     pairs_per_sample = real'(pairs) / (real'(samples) * tile_count);
-    port_period = (stage_last[tile_count-1][STAGE_PACKET] - stage_last[0][STAGE_PACKET]) /
-        (tile_count - 1);
+    port_period = (tile_count > 1) ?
+        (stage_last[tile_count-1][STAGE_PACKET] - stage_last[0][STAGE_PACKET]) / (tile_count - 1) : 0;
     $display(
         "PERF %s cycles_per_sample=%0.3f tile_period=%0d mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d rate_clocks=%0d packet_clocks=%0d samples=%0d port_period=%0d",
-        name, real'(cycles) / (real'(samples) * (tile_count - 1)), cycles / (tile_count - 1),
+        name, real'(cycles) / (real'(samples) * measured), cycles / measured,
         real'(mq_active) / (real'(coding) * env.limits.coders + 1e-9), pairs_per_sample, tiles,
-        coding, lane_busy, rate_sum / (tile_count - 1), packet_sum / (tile_count - 1), samples, port_period);
+        coding, lane_busy, rate_sum / measured, packet_sum / measured, samples, port_period);
     $fflush();
 
     // The target figures hold only on tiles of at most twelve pairs a sample
@@ -1627,6 +1632,7 @@ class hd_tb_tests;
       "perf_cb32_lossless": run_perf("perf_cb32_lossless", 0, 5);
       "perf_small":        run_perf("perf_small", 0, 6, 64, 16);
       "perf_small_lossy":  run_perf("perf_small_lossy", 1, 6, 64, 16);
+      "perf_big16":        run_perf("perf_big16", 1, 4, 1024, 1, 1);
       "model_ffmpeg":      test_model_ffmpeg();
       "model_decoders":    test_model_decoders();
       "constrained":       test_constrained();
