@@ -938,11 +938,12 @@ class hd_tb_tests;
 
   // Small jobs for the cover point bins that the constrained-random CI lines
   // do not draw: ROI shift zero, shift at the largest Mb and Mb + s of 50,
-  // 1-bit signed samples, one component with MCT, sixteen layers, budgeted
-  // one and sixteen layers, and every progression with and without
-  // tile-part split. One component with MCT and PCRL with tile-part split
-  // are refused.
-  task test_cover_directed();
+  // 1-bit signed samples, one component with MCT, a budgeted single layer,
+  // and every progression with and without tile-part split. One component
+  // with MCT and PCRL with tile-part split are refused. The sixteen-layer
+  // jobs are in cover_directed, so that a fault of sixteen layers cannot
+  // stop these bins from being counted.
+  task test_cover_jobs();
     hd_tb_job   base_jobs[$];
     hd_tb_image images[$];
     hd_tb_job   job;
@@ -980,12 +981,6 @@ class hd_tb_tests;
     base_jobs.push_back(job);
     images.push_back(env.gen.make_image(job, IMG_NOISE));
 
-    job = lossless_job("cover_layers_16", 1, 8, 0, 2, 3, 3);
-    job.layers = 16;
-    one_tile(job, 0, 0, 20, 20);
-    base_jobs.push_back(job);
-    images.push_back(env.gen.make_image(job, IMG_SMOOTH, 20.0));
-
     for (int prog = 0; prog < 5; prog++)
     for (int split = 0; split < 2; split++) begin
       job = lossless_job($sformatf("cover_prog%0d_split%0d", prog, split), 2, 8, 0, 2, 2, 2);
@@ -997,27 +992,46 @@ class hd_tb_tests;
       images.push_back(env.gen.make_image(job, IMG_SMOOTH, 20.0));
     end
     env.run_images(base_jobs, images);
+    cover_budgeted("cover_budget_1", 1);
+  endtask
 
-    // budgeted one and sixteen layers, the last of sixteen left open
-    for (int round = 0; round < 2; round++) begin
-      hd_tb_job   jobs[$];
-      hd_tb_entry entries[$];
-      hd_tb_image image;
-      longint     full;
-      job = lossless_job(round ? "cover_budget_16" : "cover_budget_1", 1, 8, 0, 2, 3, 3);
-      job.layers = round ? 16 : 1;
-      one_tile(job, 0, 0, 24, 24);
-      image = env.gen.make_image(job, IMG_SMOOTH, 20.0);
-      env.gen.place_image(job, image, env.mem);
-      env.gen.expand(job, jobs);
-      env.measure_full(jobs);
-      full = jobs[0].full_bytes[job.layers-1];
-      if (round == 0) jobs[0].budget[0] = int'(full * 3 / 5);
-      else for (int l = 0; l < 15; l++) jobs[0].budget[l] = int'(20 + full * (l + 1) / 16);
-      hd_tb_report::info($sformatf("%s: budgets %p, lossless %0d", job.name, jobs[0].budget, full));
-      env.run_jobs(jobs, entries);
-      env.scoreboard.decode_image(job.name, image, entries);
-    end
+  // The sixteen-layer jobs of the cover points: sixteen budgeted layers with
+  // the last left open, then sixteen layers without budgets
+  task test_cover_directed();
+    hd_tb_job   base_jobs[$];
+    hd_tb_image images[$];
+    hd_tb_job   job;
+    env.init();
+    cover_budgeted("cover_budget_16", 16);
+    job = lossless_job("cover_layers_16", 1, 8, 0, 2, 3, 3);
+    job.layers = 16;
+    one_tile(job, 0, 0, 20, 20);
+    base_jobs.push_back(job);
+    images.push_back(env.gen.make_image(job, IMG_SMOOTH, 20.0));
+    env.run_images(base_jobs, images);
+  endtask
+
+  // One budgeted 24 x 24 tile: a single layer at 3/5 of the lossless size, or
+  // sixteen layers with the last left open
+  task cover_budgeted(string name, int layers);
+    hd_tb_job   jobs[$];
+    hd_tb_entry entries[$];
+    hd_tb_image image;
+    hd_tb_job   job;
+    longint     full;
+    job = lossless_job(name, 1, 8, 0, 2, 3, 3);
+    job.layers = layers;
+    one_tile(job, 0, 0, 24, 24);
+    image = env.gen.make_image(job, IMG_SMOOTH, 20.0);
+    env.gen.place_image(job, image, env.mem);
+    env.gen.expand(job, jobs);
+    env.measure_full(jobs);
+    full = jobs[0].full_bytes[job.layers-1];
+    if (layers == 1) jobs[0].budget[0] = int'(full * 3 / 5);
+    else for (int l = 0; l < layers - 1; l++) jobs[0].budget[l] = int'(20 + full * (l + 1) / 16);
+    hd_tb_report::info($sformatf("%s: budgets %p, lossless %0d", job.name, jobs[0].budget, full));
+    env.run_jobs(jobs, entries);
+    env.scoreboard.decode_image(job.name, image, entries);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1640,6 +1654,7 @@ class hd_tb_tests;
       "lossy_accuracy":    test_lossy_accuracy(0);
       "model_lossy_accuracy": test_lossy_accuracy(1);
       "cover_directed":    test_cover_directed();
+      "cover_jobs":        test_cover_jobs();
       "corner_output_ready": test_corner_output_hold(1);
       default:             run_extra(name);
     endcase
