@@ -257,6 +257,37 @@ RPCL), the ffmpeg difference is printed on a ``WAIVED`` line and counted in
 the run's summary. An image that OpenJPEG decodes wrongly while ffmpeg
 decodes it exactly fails.
 
+Two decoder limits are taken as listed limits, never silently. When ffmpeg
+refuses an image and names a feature it does not implement (its warning
+``<feature> is not implemented``, after which it gives up with "Not yet
+implemented in FFmpeg, patches welcome"), ffmpeg's messages go to
+``<case>.raw.log`` and the image is judged on OpenJPEG's decode instead. A
+``DECODER LIMIT`` line names the feature, the ffmpeg fault class when the
+image is in one, and the result, and the run's summary lists the images.
+When neither decoder reads an image, each for a listed reason of its own,
+each reads a twin that steps around its own limit, and the image passes
+when a twin matches the source and no twin decodes to other samples.
+
+* OpenJPEG 2.5 refuses MCT over components 0 to 2 with other level counts.
+  ``hd_tb_opj_twin.py`` writes the same bytes with MCT cleared in every COD
+  segment and components 0 to 2 declared one bit deeper in SIZ. The
+  precision of a reversible component enters only the DC level shift and
+  the output clamp, never the coefficients, so OpenJPEG returns the RCT
+  outputs Y, U and V unclamped, and the scoreboard applies the inverse RCT
+  of T.800 G.2 in every tile with MCT before it compares with the source.
+* In ffmpeg's CPRL and RPCL fault classes ``hd_tb_j2kwalk.py`` writes the
+  LRCP twin: it walks every packet header of the codestream by its own
+  reading of T.800 B.9, B.10 and B.12, fails unless the packets of each
+  tile fill its tile-parts exactly, and writes the same packets, each byte
+  for byte, in LRCP order with one tile-part a tile (and SOP counts
+  renumbered). A packet's header depends only on the earlier layers of its
+  own precinct, which every order keeps in turn, so the twin holds the same
+  coded data. ffmpeg decodes it, and on a 9/7 image the 9/7 check runs on
+  that decode when OpenJPEG refuses the codestream.
+
+The image then prints a ``DECODER LIMIT`` or ``WAIVED`` line that names the
+twins and their results, and the summary counts the twins read.
+
 ``hd_tb_recon97.py`` reads the source, the tile bounds, transforms, levels
 and step sizes of each tile, and the reference model's quantized indices of
 every 9/7 code block. They stand for the encoder's indices because the
@@ -284,7 +315,14 @@ model reconstructs exactly has no PSNR to compare with and is printed as not
 judged. Tiles whose layers leave passes out are left out of the comparison,
 because the double model codes every pass, and an image with no other tile
 is not judged, which is printed. The codestream is also decoded by ffmpeg
-(by OpenJPEG on ROI images, because ffmpeg 7.1 misdecodes ROI blocks). Its
+(by OpenJPEG on ROI images, because ffmpeg 7.1 misdecodes ROI blocks). When
+a decoder refuses the codestream, the script prints a ``RECON97 REFUSED``
+line, writes the decoder's messages beside its result file
+(``<case>.<decoder>.recon.refused``) and exits with status 3. A refusal in
+which ffmpeg names a feature it does not implement is a decoder limit: the
+check runs on OpenJPEG's decode and prints a ``DECODER LIMIT`` line. Any
+other ffmpeg refusal falls back to OpenJPEG only in an ffmpeg fault class,
+and an image that OpenJPEG cannot decode either fails. The decoder's
 reversible components must equal the source, and the PSNR of its 9/7
 components is printed beside the double model's as a figure only, because
 the decoders' own inverse transforms dominate at the finest steps. Every 9/7
@@ -622,13 +660,18 @@ test starts from random initial state, resets the encoder and reads
      - The same tiles coded by the reference model alone and decoded, so
        the rule is checked on the specification's arithmetic without the
        encoder
-   * - ``cover_directed``
+   * - ``cover_jobs``
      - Small jobs for the cover point bins that the constrained CI lines
        miss: ROI shift zero and at the largest Mb, Mb + s of 50 (16-bit
        samples, two guard bits, shift 31), 1-bit signed samples, one
-       component with MCT (refused), sixteen layers, a budgeted single
-       layer, sixteen budgeted layers, and every progression with and
-       without tile-part split (PCRL with split refused)
+       component with MCT (refused), every progression with and without
+       tile-part split (PCRL with split refused), and a budgeted single
+       layer. No job has sixteen layers, so a fault of sixteen layers does
+       not keep these bins out of the CI figures
+   * - ``cover_directed``
+     - The sixteen-layer jobs of the cover points: a 24 x 24 tile with
+       fifteen budgeted layers and an open sixteenth, then a 20 x 20 tile
+       with sixteen layers and no budget
    * - ``model_decoders``
      - The model's codestreams of the three ffmpeg fault classes (ROI with
        and without bypass, CPRL with small precincts, RPCL with an empty

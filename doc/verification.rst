@@ -514,8 +514,8 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - CI
      -
-   * - ``narrow_precincts``, ``cover_directed``, ``lossy_accuracy``,
-       ``model_lossy_accuracy``
+   * - ``narrow_precincts``, ``cover_jobs``, ``cover_directed``,
+       ``lossy_accuracy``, ``model_lossy_accuracy``
      - 16 coders
      - CI
      -
@@ -667,9 +667,13 @@ sampled for each component of the job. The constrained-random test reaches
 most bins by its weights, and the corner tests aim at the rest (empty and
 one-sample-wide bands, carry into a stuffed 0xFF, blocks without a one bit
 beside blocks that code every plane, an impossible budget).
-``cover_directed`` gives the CI list the bins that the constrained CI lines
-do not draw (ROI, sixteen layers, the budgeted-layer crosses, progression
-with tile-part split, one component with MCT and 1-bit signed samples).
+``cover_jobs`` gives the CI list the bins that the constrained CI lines do
+not draw (ROI, a budgeted single layer, progression with tile-part split,
+one component with MCT and 1-bit signed samples), and ``cover_directed`` the
+sixteen-layer bins (sixteen layers with and without budgets). The
+sixteen-layer jobs are a test of their own, because a test that fails
+writes no coverage data, so a fault of sixteen layers would otherwise keep
+every bin of the other jobs out of the CI figures.
 Mb + s = 50 is reached with 16-bit samples and two guard bits, where HH has
 an Mb of 19 and the largest shift of 31 is allowed. Section 7.3 gives the
 bins that were hit.
@@ -959,8 +963,45 @@ it. OpenJPEG also refuses MCT over components with different level counts
 ("Tiles don't all have the same dimension"), which ffmpeg decodes exactly
 (cases 6, 14 and 23 of the same run).
 
+Where a CPRL image is also one that OpenJPEG refuses, no decoder reads it,
+and ffmpeg's misread headers then end in a refusal of their own, which can
+name a feature that ffmpeg does not implement. Three regression images were
+taken apart with ``hd_tb_j2kwalk.py``, a packet walker written from T.800
+B.9, B.10 and B.12 without the model, which decodes every packet header and
+fails unless the packets of each tile fill its tile-parts exactly, and which
+writes the same packets in LRCP order (the LRCP twin).
+
+* ``c26_1`` of ``constrained_s26``: 5/3 with RCT, three 9-bit unsigned
+  components with 4, 1 and 4 levels, styles 0x2E, 0x13 and 0x00, CPRL,
+  three layers, six tiles of 45 x 16 on a grid at (64, 15) with the image
+  at (69, 21). ffmpeg prints "prc ... outside limits" and stops with "Block
+  with length beyond 16 bits is not implemented" (its check is Lblock plus
+  floor(log2) of a block's new passes above 16), and OpenJPEG stops with
+  "Tiles don't all have the same dimension. Skip the MCT step". The walker
+  ends every one of the 882 packets of the six tiles exactly at its
+  tile-part end, and no length field is wider than 8 bits. ffmpeg decodes
+  the LRCP twin, and OpenJPEG decodes the original packet order with MCT
+  cleared and the components declared 10-bit. With the inverse RCT applied,
+  that decode equals ffmpeg's decode of the twin in every sample. The
+  codestream, which the encoder matches byte for byte, is therefore right,
+  and neither the model nor the specification is wrong. The first refusal
+  is ffmpeg's CPRL fault at the unaligned origin of tile 0, and the second
+  OpenJPEG's MCT limit.
+* ``c17_0`` of ``constrained_s17``: two 15-bit unsigned 9/7 components,
+  CPRL with tile-part split, tiles one sample wide. ffmpeg prints "prc 0 0
+  outside limits 0 3" and stops with "Too many passes is not implemented"
+  (a block's pass count reaching 100, against at most 64 in this image).
+  OpenJPEG decodes the codestream, ffmpeg decodes its LRCP twin, and both
+  reconstruct the source exactly.
+* ``c16_2`` of ``constrained_s16``: ICT over three 12-bit components with
+  5, 5 and 2 levels, CPRL. ffmpeg stops with "Block length 1 or lengthinc
+  62 is too large", OpenJPEG with its MCT limit. ffmpeg decodes the LRCP
+  twin, and the 9/7 check passes on it (worst judged difference 0.152 dB).
+
 The top-level testbench applies these findings as its waiver rules
-(Hoddesdon-J2K Top-Level Testbench, section 3.3). No codestream was found on which both
+(Hoddesdon-J2K Top-Level Testbench, section 3.3): a stated ffmpeg limit
+falls back to OpenJPEG, and an image that neither decoder reads for a
+listed reason is read through the twins. No codestream was found on which both
 decoders agree with each other and differ from the model.
 
 6.4 Top-level runs

@@ -282,10 +282,16 @@ def decode_ffmpeg(stream, image, comps, work):
                4: ("rgba", "rgba64le")}
     pix_fmt = formats[ncomp][1 if wide else 0]
     raw = work + ".ffmpeg.raw"
-    run = subprocess.run(["ffmpeg", "-nostdin", "-v", "error", "-y", "-i", stream,
+    # Warnings are kept, because ffmpeg names a feature it does not implement
+    # in a warning and reports only "Not yet implemented" as the error
+    run = subprocess.run(["ffmpeg", "-nostdin", "-v", "warning", "-y", "-i", stream,
                           "-f", "rawvideo", "-pix_fmt", pix_fmt, raw], capture_output=True)
     if run.returncode != 0:
-        return None, "ffmpeg exit %d: %s" % (run.returncode, run.stderr.decode(errors="replace").strip())
+        lines = run.stderr.decode(errors="replace").strip().splitlines()
+        missing = [l.split(". Update your FFmpeg")[0] for l in lines if " is not implemented" in l]
+        errors = [l for l in lines if "rror" in l]
+        first = missing[0] if missing else (errors[0] if errors else "no message")
+        return None, "ffmpeg exit %d: %s\n%s" % (run.returncode, first, "\n".join(lines))
     data = np.fromfile(raw, dtype="<u2" if wide else "u1")
     expected = image["width"] * image["height"] * ncomp
     if data.size != expected:
@@ -373,8 +379,13 @@ def main():
     decode = decode_ffmpeg if opts.decoder == "ffmpeg" else decode_opj
     decoded, why = decode(opts.stream, image, comps, opts.stream[:-4])
     if decoded is None:
-        print("RECON97 ERROR %s: %s" % (opts.name, why))
-        return 1
+        # A refusal is told apart from a failed check: the first line of the
+        # .refused file is the decoder's reason, the rest its messages
+        print("RECON97 REFUSED %s: %s" % (opts.name, why.splitlines()[0]))
+        if opts.result:
+            with open(opts.result + ".refused", "w") as fh:
+                fh.write(why + "\n")
+        return 3
     model = model_image(image, comps, tiles, source)
     try:
         encoder = model_image(image, comps, tiles, source, encoder=True)

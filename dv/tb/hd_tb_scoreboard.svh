@@ -44,6 +44,8 @@ class hd_tb_scoreboard;
   int         decoded_images;
   string      work_dir            = "build/tb_top";
   string      recon_script        = "dv/tb/hd_tb_recon97.py";
+  string      twin_script         = "dv/tb/hd_tb_opj_twin.py";
+  string      walk_script         = "dv/tb/hd_tb_j2kwalk.py";
 
   // figures of the run
   int         budget_layers;
@@ -58,6 +60,12 @@ class hd_tb_scoreboard;
   int         ffmpeg_waived;
   int         opj_waived;
   int         unconfirmed;
+  // Images decoded by OpenJPEG because ffmpeg states a feature it does not
+  // implement, and images read through OpenJPEG's MCT-free twin
+  int         ffmpeg_limits;
+  string      limit_cases         [$];
+  int         opj_twins;
+  int         ffmpeg_twins;
   int         lossy_checked;
   int         lossy_unjudged;
   hd_tb_cover plan_cover;
@@ -447,7 +455,9 @@ class hd_tb_scoreboard;
     chandle       file;
     string        j2k_path = {work_dir, "/", case_name, ".j2k"};
     string        ffmpeg_why;
+    string        ffmpeg_limit;
     string        opj_why;
+    string        twin_why;
     string        fault;
     int           ffmpeg_state;
     int           opj_state;
@@ -513,7 +523,7 @@ class hd_tb_scoreboard;
                          ));
     end
     compared_samples = 0;
-    ffmpeg_state = ffmpeg_exact(case_name, image, j2k_path, ffmpeg_why);
+    ffmpeg_state = ffmpeg_exact(case_name, image, j2k_path, ffmpeg_why, ffmpeg_limit);
     if (skipped.size() != 0 && ffmpeg_state == 0) partial_samples += compared_samples;
     if (planes > OPJ_PLANES_MAX) begin
       if (ffmpeg_state != 0 && fault != "") begin
@@ -569,6 +579,46 @@ class hd_tb_scoreboard;
                          });
     end else if (ffmpeg_state == 0) begin
       hd_tb_report::error({case_name, ": ffmpeg matches the source but OpenJPEG does not: ", opj_why});
+    end else if (opj_state == 0 && ffmpeg_limit != "") begin
+      decoded_images++;
+      note_limit(case_name, ffmpeg_limit, fault, "OpenJPEG's decode matches the source");
+    end else if (opj_state == 1 && ffmpeg_state != 0 &&
+                 ((mct_levels_differ(entries) && (fault != "" || ffmpeg_limit != "")) ||
+                  fault == "CPRL" || fault == "RPCL")) begin
+      // Neither decoder reads the image, each for a listed reason of its own,
+      // so each reads a twin that steps around its own limit: OpenJPEG the
+      // same bytes without MCT, ffmpeg the same packets in LRCP order
+      int    opj_twin = -1;
+      int    ffmpeg_twin = -1;
+      string opj_twin_why;
+      string ffmpeg_twin_why;
+      string notes = "";
+      if (mct_levels_differ(entries)) begin
+        opj_twin = opj_twin_exact(case_name, image, entries, j2k_path, opj_twin_why);
+        notes = (opj_twin == 0) ?
+            "OpenJPEG's decode of the MCT-free twin, with the inverse RCT of the testbench, matches the source" :
+            {"OpenJPEG's MCT-free twin: ", opj_twin_why};
+        if (opj_twin == 0) opj_twins++;
+      end
+      if (fault == "CPRL" || fault == "RPCL") begin
+        ffmpeg_twin = ffmpeg_twin_exact(case_name, image, j2k_path, ffmpeg_twin_why);
+        notes = {notes, notes != "" ? "; " : "", (ffmpeg_twin == 0) ?
+                     "ffmpeg's decode of the LRCP twin matches the source" :
+                     {"ffmpeg's LRCP twin: ", ffmpeg_twin_why}};
+        if (ffmpeg_twin == 0) ffmpeg_twins++;
+      end
+      notes = {mct_levels_differ(entries) ? "OpenJPEG refuses MCT over components with other level counts" :
+                   {"OpenJPEG refuses it (", opj_why, ")"}, "; ", notes};
+      // A twin that decodes to other samples fails, whatever the other says
+      if ((opj_twin == 0 || ffmpeg_twin == 0) && opj_twin != 2 && ffmpeg_twin != 2) begin
+        decoded_images++;
+        if (ffmpeg_limit != "") note_limit(case_name, ffmpeg_limit, fault, notes);
+        else begin
+          ffmpeg_waived++;
+          hd_tb_report::info({"WAIVED ", case_name, ": ffmpeg differs (", ffmpeg_why,
+                              ") in its known fault class ", fault, "; ", notes});
+        end
+      end else hd_tb_report::error({case_name, ": ", ffmpeg_why, "; ", notes});
     end else if (opj_state == 0 && fault != "") begin
       ffmpeg_waived++;
       decoded_images++;
@@ -631,9 +681,48 @@ class hd_tb_scoreboard;
     return 0;
   endfunction
 
-  // 0 exact, 1 not decoded, 2 decoded with a difference
+  // The feature that ffmpeg names in its "... is not implemented" warning,
+  // or an empty string. ffmpeg 7.1 states such a feature with
+  // avpriv_request_sample and then gives up with AVERROR_PATCHWELCOME.
+  static function string ffmpeg_feature(string log_path);
+    int    fd = $fopen(log_path, "r");
+    string line;
+    string pattern = " is not implemented";
+    if (fd == 0) return "";
+    while ($fgets(line, fd) > 0) begin
+      for (int i = 0; i + pattern.len() <= line.len(); i++)
+      if (line.substr(i, i + pattern.len() - 1) == pattern) begin
+        int start = 0;
+        for (int k = 0; k + 1 < i; k++) if (line.getc(k) == "]" && line.getc(k + 1) == " ") start = k + 2;
+        $fclose(fd);
+        return line.substr(start, i - 1);
+      end
+    end
+    $fclose(fd);
+    return "";
+  endfunction
+
+  // A decoder limit met by an image: ffmpeg states a feature it does not
+  // implement, and the image is judged on OpenJPEG's result instead
+  function void note_limit(string case_name, string feature, string fault, string result);
+    ffmpeg_limits++;
+    limit_cases.push_back(case_name);
+    hd_tb_report::info({
+                       "DECODER LIMIT ",
+                       case_name,
+                       ": ffmpeg 7.1 does not implement \"",
+                       feature,
+                       "\"",
+                       fault != "" ? {" (the image is in its known fault class ", fault, ")"} : "",
+                       ", ",
+                       result
+                       });
+  endfunction
+
+  // 0 exact, 1 not decoded, 2 decoded with a difference. When ffmpeg
+  // refuses the image, limit is the feature it states it does not implement.
   function int ffmpeg_exact(string case_name, hd_tb_image image, string j2k_path,
-                            output string why);
+                            output string why, output string limit);
     byte unsigned raw                                           [$];
     chandle       file;
     string        raw_path = {work_dir, "/", case_name, ".raw"};
@@ -655,10 +744,13 @@ class hd_tb_scoreboard;
       3: pix_fmt = wide ? "rgb48le" : "rgb24";
       default: pix_fmt = wide ? "rgba64le" : "rgba";
     endcase
+    limit = "";
     void'($system($sformatf("rm -f %s", raw_path)));
-    if ($system($sformatf("ffmpeg -nostdin -v error -y -i %s -f rawvideo -pix_fmt %s %s", j2k_path,
-                          pix_fmt, raw_path)) != 0) begin
-      why = "ffmpeg cannot decode it";
+    if ($system($sformatf("ffmpeg -nostdin -v warning -y -i %s -f rawvideo -pix_fmt %s %s 2> %s.log",
+                          j2k_path, pix_fmt, raw_path, raw_path)) != 0) begin
+      limit = ffmpeg_feature({raw_path, ".log"});
+      why = (limit != "") ? {"ffmpeg cannot decode it, it does not implement \"", limit, "\""} :
+          "ffmpeg cannot decode it";
       return 1;
     end
     expected_size = image.width * image.height * channels * container / 8;
@@ -759,6 +851,134 @@ class hd_tb_scoreboard;
     return 0;
   endfunction
 
+  // ffmpeg's decode of the LRCP twin that hd_tb_j2kwalk.py writes: the
+  // packets of the codestream, each kept byte for byte, in LRCP order with
+  // one tile-part a tile, which steps around ffmpeg's CPRL and RPCL faults.
+  // The walk itself fails when the packets do not fill the tile-parts
+  // exactly. 0 exact, 1 not decoded, 2 differs.
+  function int ffmpeg_twin_exact(string case_name, hd_tb_image image, string j2k_path,
+                                 output string why);
+    string twin = {work_dir, "/", case_name, ".lrcp.j2k"};
+    string limit;
+    int    state;
+    void'($system({"rm -f ", twin}));
+    if ($system($sformatf("python3 %s %s --twin %s > %s.log 2>&1", walk_script, j2k_path, twin, twin))
+        != 0) begin
+      why = {"the packet walk failed (", twin, ".log)"};
+      return 1;
+    end
+    state = ffmpeg_exact({case_name, ".lrcp"}, image, twin, why, limit);
+    return state;
+  endfunction
+
+  // ffmpeg's 9/7 check on the LRCP twin, for an image that OpenJPEG refuses
+  function int recon_lrcp_twin(string base, string case_name, string j2k_path, output string why);
+    string twin = {base, ".lrcp.j2k"};
+    why = "";
+    void'($system({"rm -f ", twin}));
+    if ($system($sformatf("python3 %s %s --twin %s > %s.log 2>&1", walk_script, j2k_path, twin, twin))
+        != 0) begin
+      why = {" (the packet walk failed, ", twin, ".log)"};
+      return 1;
+    end
+    return recon($sformatf(
+                 "python3 %s --params %s.params --source %s.source --stream %s --name %s.lrcp --decoder ",
+                 recon_script,
+                 base,
+                 base,
+                 twin,
+                 case_name
+                 ), {base, ".lrcp"}, case_name, "ffmpeg", why);
+  endfunction
+
+  // MCT of the tile that holds a sample
+  static function bit tile_mct(hd_tb_entry entries[$], int unsigned x, int unsigned y);
+    foreach (entries[i]) begin
+      hd_tb_job job = entries[i].job;
+      if (x >= job.tx0() && x < job.tx1() && y >= job.ty0() && y < job.ty1()) return job.mct;
+    end
+    return 0;
+  endfunction
+
+  // OpenJPEG's decode of the MCT-free twin (hd_tb_opj_twin.py): the same
+  // packets with MCT cleared and components 0 to 2 one bit deeper, so that
+  // OpenJPEG returns Y, U and V unclamped. The inverse RCT of T.800 G.2 is
+  // applied here in the tiles with MCT. 0 exact, 1 not decoded, 2 differs.
+  function int opj_twin_exact(string case_name, hd_tb_image image, hd_tb_entry entries[$],
+                              string j2k_path, output string why);
+    string twin = {work_dir, "/", case_name, ".twin.j2k"};
+    string base = {work_dir, "/", case_name, ".twin"};
+    int    decoded [4][$];
+    void'($system($sformatf("rm -f %s_*.pgx %s", base, twin)));
+    if ($system($sformatf("python3 %s %s %s", twin_script, j2k_path, twin)) != 0) begin
+      why = "the twin could not be written";
+      return 1;
+    end
+    if ($system($sformatf("opj_decompress -i %s -o %s.pgx > %s.log 2>&1", twin, base, base)) != 0)
+    begin
+      why = "opj_decompress cannot decode the twin";
+      return 1;
+    end
+    for (int c = 0; c < image.ncomp && c < 4; c++) begin
+      byte unsigned raw     [$];
+      int           depth = image.precision[c] + (c < 3 ? 1 : 0);
+      int           width = depth <= 8 ? 1 : (depth <= 16 ? 2 : 4);
+      int unsigned  position = 0;
+      chandle       file = hd_tb_file_open($sformatf("%s_%0d.pgx", base, c), 0);
+      if (file == null) begin
+        why = $sformatf("opj_decompress wrote no file for component %0d of the twin", c);
+        return 1;
+      end
+      for (int value = hd_tb_file_get(file); value >= 0; value = hd_tb_file_get(file))
+      raw.push_back(value);
+      hd_tb_file_close(file);
+      while (position < raw.size() && raw[position] != 8'h0a) position++;
+      position++;
+      if (raw.size() != position + image.width * image.height * width) begin
+        why = $sformatf("component %0d of the twin holds %0d bytes after its header", c,
+                        raw.size() - position);
+        return 1;
+      end
+      // Level-shifted values: the DC shift of the twin's depth is removed
+      for (int unsigned i = 0; i < image.width * image.height; i++) begin
+        longint value = 0;
+        for (int b = 0; b < width; b++) value = (value << 8) | raw[position++];
+        value = value & ((64'd1 << depth) - 1);
+        if (image.is_signed[c]) begin
+          if (value >= (64'd1 << (depth - 1))) value -= 64'd1 << depth;
+        end else value -= 64'd1 << (depth - 1);
+        decoded[c].push_back(int'(value));
+      end
+    end
+    for (int unsigned i = 0; i < image.width * image.height; i++) begin
+      int unsigned x = i % image.width + image.x0;
+      int unsigned y = i / image.width + image.y0;
+      bit          mct = tile_mct(entries, x, y);
+      if (truncated(x, y)) continue;
+      for (int c = 0; c < image.ncomp && c < 4; c++) begin
+        int value = decoded[c][i];
+        int want = image.samples[c][i];
+        if (mct && c < 3) begin
+          int g = decoded[0][i] - ((decoded[1][i] + decoded[2][i]) >>> 2);
+          value = (c == 0) ? decoded[2][i] + g : (c == 1) ? g : decoded[1][i] + g;
+        end
+        if (!image.is_signed[c]) value += 1 << (image.precision[c] - 1);
+        if (value != want) begin
+          why = $sformatf(
+              "twin sample (%0d,%0d) of component %0d is %0d after the inverse RCT, source %0d",
+              x,
+              y,
+              c,
+              value,
+              want
+          );
+          return 2;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // 9/7 reconstruction against the double-precision model
   // ---------------------------------------------------------------------------
@@ -804,6 +1024,9 @@ class hd_tb_scoreboard;
     string base = {work_dir, "/", case_name};
     string fault = ffmpeg_fault_class(entries);
     string command;
+    string refusal;
+    string limit;
+    int    status;
     int    complete = 0;
     foreach (entries[i]) complete += entries[i].expected.all_passes;
     if (complete == 0) begin
@@ -833,20 +1056,62 @@ class hd_tb_scoreboard;
     );
     if (fault == "ROI") begin
       hd_tb_report::info({case_name, ": decoded by OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks"});
-      if (recon(command, base, case_name, "opj") != 0)
-        hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on OpenJPEG"});
+      if (recon(command, base, case_name, "opj", refusal) != 0)
+        hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on OpenJPEG", refusal});
       else lossy_checked++;
       return;
     end
-    if (recon(command, base, case_name, "ffmpeg") == 0) begin
+    status = recon(command, base, case_name, "ffmpeg", refusal);
+    if (status == 0) begin
       lossy_checked++;
       return;
     end
+    // A refusal that names a feature ffmpeg does not implement is a decoder
+    // limit: the check falls back to OpenJPEG's decode and the case is listed
+    limit = (status == 3) ? ffmpeg_feature({base, ".ffmpeg.recon.refused"}) : "";
     if (ffmpeg_only) begin
-      hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on ffmpeg, and OpenJPEG cannot decode its deepest block"});
+      hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on ffmpeg", refusal,
+                                ", and OpenJPEG cannot decode its deepest block"});
       return;
     end
-    if (fault != "" && recon(command, base, case_name, "opj") == 0) begin
+    if (limit != "" || fault != "") begin
+      string opj_refusal;
+      string twin_refusal;
+      int    opj_status = recon(command, base, case_name, "opj", opj_refusal);
+      if (opj_status == 0 && limit != "") begin
+        lossy_checked++;
+        note_limit(case_name, limit, fault, "the 9/7 check passes on OpenJPEG's decode");
+        return;
+      end
+      // OpenJPEG refuses it too: in ffmpeg's CPRL and RPCL fault classes
+      // ffmpeg reads the same packets in LRCP order
+      if (opj_status == 3 && (fault == "CPRL" || fault == "RPCL")) begin
+        if (recon_lrcp_twin(base, case_name, j2k_path, twin_refusal) == 0) begin
+          lossy_checked++;
+          ffmpeg_twins++;
+          if (limit != "")
+            note_limit(case_name, limit, fault, {"OpenJPEG refuses it", opj_refusal,
+                                                 ", and the 9/7 check passes on ffmpeg's decode of the LRCP twin"});
+          else begin
+            ffmpeg_waived++;
+            hd_tb_report::info({"WAIVED ", case_name, ": ffmpeg fails the 9/7 check", refusal,
+                                " in its known fault class ", fault, ", OpenJPEG refuses it", opj_refusal,
+                                ", and the check passes on ffmpeg's decode of the LRCP twin"});
+          end
+        end else
+          hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed", refusal,
+                                    "; OpenJPEG refuses it", opj_refusal, "; on ffmpeg's LRCP twin",
+                                    twin_refusal == "" ? " it fails too" : twin_refusal});
+        return;
+      end
+      if (opj_status != 0) begin
+        hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed", refusal,
+                                  limit != "" ? {", ffmpeg does not implement \"", limit, "\""} : "",
+                                  "; on OpenJPEG", opj_refusal == "" ? " it fails too" : opj_refusal});
+        return;
+      end
+    end
+    if (fault != "") begin
       ffmpeg_waived++;
       lossy_checked++;
       hd_tb_report::info({
@@ -857,18 +1122,30 @@ class hd_tb_scoreboard;
                          });
       return;
     end
-    hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed"});
+    hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed", refusal});
   endfunction
 
   // Runs the double model on the encoder's indices and keeps the largest
   // PSNR difference of the judged components, of the others, and of the
-  // decoder's reconstruction, which is reported only
-  function int recon(string command, string base, string case_name, string decoder);
+  // decoder's reconstruction, which is reported only. Returns the script's
+  // status: 0 passed, 1 failed, 3 the decoder refused the codestream, with
+  // its messages in the result path with .refused appended and the first
+  // error line in refusal.
+  function int recon(string command, string base, string case_name, string decoder,
+                     output string refusal);
     string result_path = {base, ".", decoder, ".recon"};
     int    status;
     int    fd;
-    void'($system({"rm -f ", result_path}));
+    refusal = "";
+    void'($system({"rm -f ", result_path, " ", result_path, ".refused"}));
     status = $system({command, decoder, " --result ", result_path});
+    fd = $fopen({result_path, ".refused"}, "r");
+    if (fd != 0) begin
+      string line;
+      if ($fgets(line, fd) > 0) refusal = {" (", decoder, " refused it: ", line.substr(0, line.len() - 2), ")"};
+      $fclose(fd);
+      return 3;
+    end
     fd = $fopen(result_path, "r");
     if (fd == 0) begin
       hd_tb_report::error({case_name, ": the 9/7 model wrote no result for ", decoder});
@@ -934,6 +1211,17 @@ class hd_tb_scoreboard;
                        lossy_checked,
                        lossy_unjudged
                        ));
+    if (ffmpeg_limits > 0 || opj_twins > 0 || ffmpeg_twins > 0) begin
+      string names = "";
+      foreach (limit_cases[i]) names = {names, i ? ", " : "", limit_cases[i]};
+      hd_tb_report::info($sformatf(
+                         "DECODER LIMITS: %0d images in which ffmpeg states a feature it does not implement (%s), judged on another decoder; twins read: OpenJPEG MCT-free %0d, ffmpeg LRCP %0d",
+                         ffmpeg_limits,
+                         names,
+                         opj_twins,
+                         ffmpeg_twins
+                         ));
+    end
     if (judged_components > 0)
       hd_tb_report::info($sformatf(
                          "RECON97 worst judged difference %0.3f dB, margin %0.3f dB to the 0.2 dB limit, over %0d components (%s)",
