@@ -681,7 +681,8 @@ test starts from random initial state, resets the encoder and reads
 ``constrained`` seeds, two larger constrained images, the ``random`` and
 ``model_ffmpeg`` tests with ``+random_style``, ``+random_precincts`` and
 ``+mixed_depths``, the full ``r1_sweep`` and the full-slot output hold
-below.
+below. The CPU limit of each constrained line is sized from a measured run
+of that line (Hoddesdon-J2K Verification Plan, section 6.4).
 
 .. list-table::
    :header-rows: 1
@@ -852,6 +853,11 @@ over the samples of the last three tiles, and the MQ busy fraction is
 
 The default list runs from the repository root with the project's runner,
 and a single test runs from the built binary with the arguments of its line.
+The runner ends a run at a wall-clock limit (900 s, 3,600 s in
+``make regress`` and 7,200 s in ``make perf``), which for a line with a
+``+cpu_limit`` is raised to at least twice that limit plus a minute, so
+that the line's own CPU limit, or its watchdog, reports first on a loaded
+machine.
 
 .. code-block:: text
 

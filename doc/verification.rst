@@ -1060,6 +1060,157 @@ cause of the differences seen at high precision. The lines
 ``small_constrained_s2`` and ``corner_tiny_budget`` were not run on this
 revision.
 
+6.4.1 Constrained regression lines, measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every constrained line of ``dv/top/regress.list`` was then run once from one
+default-build binary of this revision, with a CPU limit of 4,000 s, two runs
+at a time on a loaded eight-core machine. The lines that had stopped at a
+decoder (``s9``, ``s11``, ``s16``, ``s17``, ``s22``, ``s26``) and the two big
+lines were run again, to their end, with the testbench that takes the
+decoder limits of section 6.3, and their CPU seconds are those of that run.
+``small_constrained_s2`` ran on the small build through the runner. The CPU
+limits of ``regress.list`` are twice these figures, rounded up to a minute
+and at least 120 s. Every status entry of every line matched the model byte
+for byte, so each failure below is the case named, not a codestream
+difference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Line
+     - Result
+     - CPU s
+     - Case
+   * - ``constrained_s2``
+     - Pass
+     - 51
+     - ``c2_0`` (ICT, 16 bits, RPCL), which had stopped on ``a_part_start``
+       before the scheduler's fix, completes; its only tile leaves passes
+       out, so no 9/7 component is judged
+   * - ``constrained_s3``
+     - Pass
+     - 53
+     - Two layers excused (the later-budget case, 182 of 191 bytes, and
+       sixteen whole-pass trials, 133 of 139 bytes)
+   * - ``constrained_s4``
+     - Fail
+     - 220
+     - ``c4_3.t0`` (two 6-bit signed 5/3 components, three levels, sixteen
+       layers without budgets, CPRL): no status entry within 100,000
+       clocks, after 11 tiles that matched
+   * - ``constrained_s5``, ``s7``, ``s8``
+     - Pass
+     - 312, 64, 84
+     -
+   * - ``constrained_s6``
+     - Fail
+     - 1,096
+     - ``c6_1.t0`` (three 8-bit signed 5/3 components, sixteen budgeted
+       layers, RPCL, ROI): no status entry within 2,225,336 clocks, after
+       4 tiles that matched
+   * - ``constrained_s9``
+     - Fail
+     - 598
+     - 0.2 dB rule on ``c9_0`` (ICT over four 10-bit components, 57
+       samples, CPRL): component 0 at 66.617 dB against the double model's
+       67.756 dB (1.139 dB), components 1 and 2 by 0.414 and 1.091 dB, at
+       double-model errors of 0.16 to 0.19 square LSB. OpenJPEG refuses the
+       image (MCT), and ffmpeg's LRCP twin gives the same figures
+   * - ``constrained_s10``
+     - Pass
+     - 109
+     - ``c10_0.t0``, with its two impossible layers, matches the model
+       under section 10.5 of the encoder specification
+   * - ``constrained_s11``
+     - Fail
+     - 90
+     - 0.2 dB rule on component 2 of ``c11_3`` (ICT, 9 bits, 84 samples,
+       four levels, style 0x1D): 48.802 dB against 48.512 dB (0.291 dB) at
+       a double-model error of 3.68 square LSB
+   * - ``constrained_s12``, ``s14``, ``s15``, ``s18``
+     - Pass
+     - 100, 21, 88, 49
+     -
+   * - ``constrained_s13``
+     - Fail
+     - 673
+     - ``c13_3.t0`` (ICT over four components, sixteen layers without
+       budgets, LRCP): no status entry within 1,500,329 clocks, after 13
+       tiles that matched
+   * - ``constrained_s16``
+     - Pass
+     - 122
+     - ``c16_2`` read through ffmpeg's LRCP twin (section 6.3), worst
+       judged difference 0.152 dB
+   * - ``constrained_s17``
+     - Pass
+     - 55
+     - ``c17_0`` judged on OpenJPEG as a decoder limit (ffmpeg: "Too many
+       passes"), no component with a double-model error
+   * - ``constrained_s19``
+     - Fail
+     - 2,838
+     - ``c19_0.t0`` (four 16-bit 5/3 components, sixteen budgeted layers,
+       RPCL): no status entry within 6,950,248 clocks, the first tile of
+       the run
+   * - ``constrained_s20``, ``s21``
+     - Pass
+     - 224, 2,194
+     -
+   * - ``constrained_s22``
+     - Fail
+     - 208
+     - 0.2 dB rule on ``c22_2`` (9/7, 7 bits, 200 samples): components 0
+       and 2 at 59.066 against 58.097 dB and 58.097 against 59.066 dB
+       (0.969 dB each), at double-model errors of 0.025 and 0.020 square
+       LSB, that is about five and four samples one step off. ``c22_1`` (CPRL)
+       passes on OpenJPEG
+   * - ``constrained_s23``
+     - Fail
+     - 2,242
+     - ``c23_1.t0`` (one 14-bit 9/7 component, sixteen budgeted layers,
+       CPRL, ROI): no status entry within 5,379,894 clocks, after 6 tiles
+       that matched
+   * - ``constrained_s24``
+     - Fail
+     - 1,693
+     - ``c24_0.t0`` (one 12-bit 9/7 component, sixteen budgeted layers,
+       CPRL, EPH): no status entry within 4,051,128 clocks, the first tile
+       of the run
+   * - ``constrained_s25``, ``s27``
+     - Pass
+     - 51, 75
+     -
+   * - ``constrained_s26``
+     - Pass
+     - 140
+     - ``c26_1`` judged as a decoder limit (ffmpeg: "Block with length
+       beyond 16 bits"); both twins of section 6.3 match the source
+   * - ``constrained_big_s1``
+     - Pass
+     - 36
+     -
+   * - ``constrained_big_s2``
+     - Fail
+     - 1,172
+     - ``c102_0.t0`` (one 7-bit signed 9/7 component, sixteen layers with
+       budgets, RPCL): no status entry before the test's 3,000,000 clocks,
+       the first tile of the run
+   * - ``small_constrained_s2``
+     - Pass
+     - 11
+     - Component 0 of ``c2_0.t0``, with blocks one or two coefficients
+       wide, now matches the model after the scheduler's fix
+
+Seven lines fail on a tile with sixteen layers, with or without budgets,
+that never gives a status entry, as ``cover_directed`` does; no tile with
+fewer layers stopped. Three fail on the 0.2 dB rule with codestreams that
+match the model, in images of 57 to 200 samples whose double-model error is
+below 4 square LSB, where one sample one step off moves the PSNR by up to
+1 dB.
+
 6.5 Unit testbench runs
 -----------------------
 
@@ -1412,6 +1563,18 @@ tests, which fail and are not counted.
 
 Every bin of ``band_shape``, ``block_content``, ``block_size``,
 ``levels``, ``mq_termination``, ``result`` and ``tile_origin`` was hit.
+
+After the split of section 4, ``make test COVERAGE=1
+T=cover_jobs,cover_directed`` was run on this revision with two jobs.
+``cover_jobs`` passed (53 s of CPU), and ``cover_directed`` failed: its
+first job, ``cover_budget_16`` (fifteen budgeted layers and an open
+sixteenth), gave no status before the 120 s CPU limit. ``make coverage`` on
+that run, which counts ``cover_jobs`` alone, found all 3 ``roi`` bins, all
+17 ``progression`` bins, one component with MCT, 1-bit signed samples and
+the budgeted single layer hit. The three sixteen-layer bins of ``layers``
+(sixteen layers, and sixteen crossed with budgeted and not) stay missed
+while ``cover_directed`` fails. The whole CI list was not run with coverage
+on this revision.
 
 7.4 Cost
 --------

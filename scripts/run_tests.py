@@ -131,16 +131,27 @@ def coverage_file(tdir, name):
     return BUILD / tdir.name / "coverage" / (name + ".dat")
 
 
+def cpu_limit(args):
+    for arg in args:
+        if arg.startswith("+cpu_limit="):
+            return int(arg.split("=", 1)[1])
+    return 0
+
+
 def run(tdir, name, args, timeout, coverage):
     out = BUILD / tdir.name
     log = out / (name + ".log")
     cmd = [str(out / "obj" / "sim"), "+verilator+rand+reset+2", *args]
     if coverage:
         cmd.append("+verilator+coverage+file+" + str(coverage_file(tdir, name)))
+    # A line's own CPU limit bounds it; on a loaded machine a run takes up
+    # to about twice its CPU time in wall time, so the wall-clock limit is
+    # never below that and the CPU limit reports first
+    timeout = max(timeout, 2 * cpu_limit(args) + 60)
     start = time.time()
     rc, cpu, expired = timed(cmd, log, timeout)
     if expired:
-        return False, "wall-clock time-out", time.time() - start, cpu
+        return False, "wall-clock time-out after %d s" % timeout, time.time() - start, cpu
     text = log.read_text(errors="replace")
     ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     why = ""
