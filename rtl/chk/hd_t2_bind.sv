@@ -13,7 +13,7 @@ bind hd_t2 hd_t2_chk u_chk (
     .arlen       (axi.arlen),
     .rvalid      (axi.rvalid),
     .rready      (axi.rready),
-    .beats_ready (u_engine.u_fetch.u_beats.in_ready),
+    .beats_ready (u_engine.r_body ? u_engine.u_body.r_room : u_engine.u_fetch.r_room),
     .pkt_valid   (pkt.valid),
     .pkt_ready   (pkt.ready),
     .pkt_data    (pkt.data),
@@ -33,7 +33,7 @@ bind hd_t2 hd_t2_chk u_chk (
     .fill_layer  (alloc.fill_layer),
     .fill_left   (fill_left),
     .fill_overrun(fill_overrun),
-    .step_valid  (u_engine.step_valid),
+    .step_valid  (u_engine.step_contrib_valid),
     .step_turn   (u_engine.step_turn),
     .item_valid  (u_engine.item_valid),
     .item_ready  (u_engine.item_ready),
@@ -57,4 +57,27 @@ bind hd_t2_coder hd_t2_coder_chk u_chk (
     .out_data (out.data),
     .out_count(out.count),
     .idle     (out.idle)
+);
+
+// clocks of the real run by cause, one PERF line a tile
+bind hd_t2_engine hd_t2_perf_chk u_perf_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .start      (start && state == ST_IDLE),
+    .busy       (busy),
+    .packet_done(hdr.done),
+    .block_step (item_valid && item_ready && item.step.kind == WK_BLOCK),
+    .coder_op   (contrib.valid && contrib.ready),
+    .body_beat  (body_turn && out_valid && out_ready),
+    .header_beat(!body_turn && out_valid && out_ready),
+    .entry_beat (step_take && fetch_valid),
+    .setup      (state == ST_SETUP || (state == ST_RUN && pre)),
+    .tail       (state inside {ST_PARTS, ST_CLEAN}),
+    .out_fire   (out_valid && out_ready),
+    .out_stall  (out_valid && !out_ready),
+    .body_wait  (body_turn),
+    .fetch_wait (item_valid && item.read && !fetch_valid),
+    .coder_wait (contrib.valid && !contrib.ready),
+    .iter_wait  (!step_valid && !item_valid && !u_hdr.tree_busy)
 );
