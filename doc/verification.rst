@@ -1060,20 +1060,20 @@ cause of the differences seen at high precision. The lines
 ``small_constrained_s2`` and ``corner_tiny_budget`` were not run on this
 revision.
 
-6.4.1 Constrained regression lines, measured
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+6.4.1 Regression lines, measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every constrained line of ``dv/top/regress.list`` was then run once from one
-default-build binary of this revision, with a CPU limit of 4,000 s, two runs
-at a time on a loaded eight-core machine. The lines that had stopped at a
-decoder (``s9``, ``s11``, ``s16``, ``s17``, ``s22``, ``s26``) and the two big
-lines were run again, to their end, with the testbench that takes the
-decoder limits of section 6.3, and their CPU seconds are those of that run.
-``small_constrained_s2`` ran on the small build through the runner. The CPU
-limits of ``regress.list`` are twice these figures, rounded up to a minute
-and at least 120 s. Every status entry of every line matched the model byte
-for byte, so each failure below is the case named, not a codestream
-difference.
+After the rate stage's sixteen-layer fix, every line of
+``dv/top/regress.list`` was run once from one default-build binary of commit
+05ab822, and the lines of ``dv/top/top_small/regress.list`` from one small
+build of the same commit. The runs went two at a time on a loaded
+eight-core machine, with the arguments and limits of their lines and the
+runner's pass rule. The CPU limits of both lists were then set to twice the
+CPU seconds below, rounded up to a minute and at least 120 s. Every status
+entry of every line matched the model byte for byte. The three failures are
+checks of the decoded images, listed below with their cases.
+
+The constrained lines and their results are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1085,131 +1085,127 @@ difference.
      - Case
    * - ``constrained_s2``
      - Pass
-     - 51
-     - ``c2_0`` (ICT, 16 bits, RPCL), which had stopped on ``a_part_start``
-       before the scheduler's fix, completes; its only tile leaves passes
-       out, so no 9/7 component is judged
+     - 31
+     - ``c2_0`` completes. Its only tile leaves passes out, so no 9/7
+       component is judged
    * - ``constrained_s3``
      - Pass
-     - 53
-     - Two layers excused (the later-budget case, 182 of 191 bytes, and
-       sixteen whole-pass trials, 133 of 139 bytes)
-   * - ``constrained_s4``
-     - Fail
-     - 220
-     - ``c4_3.t0`` (two 6-bit signed 5/3 components, three levels, sixteen
-       layers without budgets, CPRL): no status entry within 100,000
-       clocks, after 11 tiles that matched
-   * - ``constrained_s5``, ``s7``, ``s8``
+     - 34
+     - Layer 0 of ``c3_0.t0`` (182 of 191 bytes) is the later-budget case
+   * - ``constrained_s4``, ``s5``, ``s6``
      - Pass
-     - 312, 64, 84
+     - 132, 159, 198
+     - The sixteen-layer tiles that stopped before (``c4_3.t0``,
+       ``c6_1.t0``) complete and match the model
+   * - ``constrained_s7``, ``s8``
+     - Pass
+     - 31, 40
      -
-   * - ``constrained_s6``
-     - Fail
-     - 1,096
-     - ``c6_1.t0`` (three 8-bit signed 5/3 components, sixteen budgeted
-       layers, RPCL, ROI): no status entry within 2,225,336 clocks, after
-       4 tiles that matched
    * - ``constrained_s9``
-     - Fail
-     - 598
-     - 0.2 dB rule on ``c9_0`` (ICT over four 10-bit components, 57
-       samples, CPRL): component 0 at 66.617 dB against the double model's
-       67.756 dB (1.139 dB), components 1 and 2 by 0.414 and 1.091 dB, at
-       double-model errors of 0.16 to 0.19 square LSB. OpenJPEG refuses the
-       image (MCT), and ffmpeg's LRCP twin gives the same figures
+     - Pass
+     - 480
+     - The 9/7 components of ``c9_0`` that had missed by up to 1.1 dB are
+       now within the 0.2 dB rule
    * - ``constrained_s10``
-     - Pass
-     - 109
-     - ``c10_0.t0``, with its two impossible layers, matches the model
-       under section 10.5 of the encoder specification
-   * - ``constrained_s11``
      - Fail
-     - 90
-     - 0.2 dB rule on component 2 of ``c11_3`` (ICT, 9 bits, 84 samples,
-       four levels, style 0x1D): 48.802 dB against 48.512 dB (0.291 dB) at
-       a double-model error of 3.68 square LSB
-   * - ``constrained_s12``, ``s14``, ``s15``, ``s18``
+     - 54
+     - 0.2 dB rule on component 0 of ``c10_2`` (10 x 13 samples, 10-bit
+       unsigned 9/7 with five levels, ROI, LRCP). Its codestream matches
+       the model. The encoder's indices give 61.251 dB against the double
+       model's 60.768 dB (0.877 square LSB), a difference of 0.483 dB.
+       Exactly one index differs from the double quantizer: band 2 of
+       resolution 2 at (0, 0), 124 against 125, where the double
+       coefficient is 125.0004 steps. ``c10_0.t0``, with its two impossible
+       layers, matches the model
+   * - ``constrained_s11``, ``s12``, ``s13``
      - Pass
-     - 100, 21, 88, 49
+     - 59, 59, 21
+     - ``c11_3`` is within the 0.2 dB rule (0.000 dB on every component)
+   * - ``constrained_s14``, ``s15``, ``s16``
+     - Pass
+     - 8, 46, 62
      -
-   * - ``constrained_s13``
-     - Fail
-     - 673
-     - ``c13_3.t0`` (ICT over four components, sixteen layers without
-       budgets, LRCP): no status entry within 1,500,329 clocks, after 13
-       tiles that matched
-   * - ``constrained_s16``
-     - Pass
-     - 122
-     - ``c16_2`` read through ffmpeg's LRCP twin (section 6.3), worst
-       judged difference 0.152 dB
    * - ``constrained_s17``
      - Pass
-     - 55
-     - ``c17_0`` judged on OpenJPEG as a decoder limit (ffmpeg: "Too many
-       passes"), no component with a double-model error
-   * - ``constrained_s19``
-     - Fail
-     - 2,838
-     - ``c19_0.t0`` (four 16-bit 5/3 components, sixteen budgeted layers,
-       RPCL): no status entry within 6,950,248 clocks, the first tile of
-       the run
-   * - ``constrained_s20``, ``s21``
+     - 31
+     - ``c17_0`` is judged on OpenJPEG as a decoder limit (ffmpeg: "Too
+       many passes")
+   * - ``constrained_s18``, ``s19``
      - Pass
-     - 224, 2,194
-     -
+     - 25, 93
+     - ``c19_0.t0`` (sixteen budgeted layers) completes
+   * - ``constrained_s20``
+     - Fail
+     - 155
+     - Decode of ``c20_1`` (46 x 12, three 5-bit unsigned 5/3 components
+       with RCT, levels 5, 3 and 3, styles 0x22, 0x0D and 0x00, eight
+       layers, CPRL, three ROI rectangles). ffmpeg's sample (5, 0) of
+       component 1 is 1 against 0, OpenJPEG refuses MCT over other level
+       counts, and its MCT-free twin gives 8 against 0 at (0, 0) of
+       component 0 after the inverse RCT. The codestream matches the model
+   * - ``constrained_s21``
+     - Pass
+     - 1,999
+     - Tile ``c21_3.t1`` (28 x 20, three 5-bit components, nine budgeted
+       layers, ROI) takes 3,817,176 clocks in the rate stage, of which
+       2,794,760 in bisection over 278 sweeps, against 517,463 for
+       ``c21_3.t0`` of the same shape
    * - ``constrained_s22``
-     - Fail
-     - 208
-     - 0.2 dB rule on ``c22_2`` (9/7, 7 bits, 200 samples): components 0
-       and 2 at 59.066 against 58.097 dB and 58.097 against 59.066 dB
-       (0.969 dB each), at double-model errors of 0.025 and 0.020 square
-       LSB, that is about five and four samples one step off. ``c22_1`` (CPRL)
-       passes on OpenJPEG
+     - Pass
+     - 135
+     - ``c22_2`` is within the 0.2 dB rule
    * - ``constrained_s23``
-     - Fail
-     - 2,242
-     - ``c23_1.t0`` (one 14-bit 9/7 component, sixteen budgeted layers,
-       CPRL, ROI): no status entry within 5,379,894 clocks, after 6 tiles
-       that matched
+     - Pass
+     - 63
+     - ``c23_1.t0`` (sixteen budgeted layers) completes
    * - ``constrained_s24``
      - Fail
-     - 1,693
-     - ``c24_0.t0`` (one 12-bit 9/7 component, sixteen budgeted layers,
-       CPRL, EPH): no status entry within 4,051,128 clocks, the first tile
-       of the run
-   * - ``constrained_s25``, ``s27``
+     - 159
+     - Decode of ``c24_3`` (10 x 9 in two tiles, three 10-bit unsigned 5/3
+       components with RCT, levels 0, 0 and 3, component 2 with style 0x15,
+       two layers, RPCL, two ROI rectangles). ffmpeg's sample (9, 0) of
+       component 0 is 1 against 0, and OpenJPEG's MCT-free twin gives 27
+       against 0 at (7, 0) of component 0 after the inverse RCT. The
+       codestream matches the model
+   * - ``constrained_s25``, ``s26``, ``s27``
      - Pass
-     - 51, 75
+     - 28, 76, 26
+     - ``c26_1`` is judged as a decoder limit, and both twins match the
+       source
+   * - ``constrained_big_s1``, ``big_s2``
+     - Pass
+     - 20, 15
+     - ``c102_0.t0`` (sixteen budgeted layers) completes
+   * - ``small_constrained_s2`` to ``s5``
+     - Pass
+     - 9, 60, 30, 70
      -
-   * - ``constrained_s26``
-     - Pass
-     - 140
-     - ``c26_1`` judged as a decoder limit (ffmpeg: "Block with length
-       beyond 16 bits"); both twins of section 6.3 match the source
-   * - ``constrained_big_s1``
-     - Pass
-     - 36
-     -
-   * - ``constrained_big_s2``
-     - Fail
-     - 1,172
-     - ``c102_0.t0`` (one 7-bit signed 9/7 component, sixteen layers with
-       budgets, RPCL): no status entry before the test's 3,000,000 clocks,
-       the first tile of the run
-   * - ``small_constrained_s2``
-     - Pass
-     - 11
-     - Component 0 of ``c2_0.t0``, with blocks one or two coefficients
-       wide, now matches the model after the scheduler's fix
 
-Seven lines fail on a tile with sixteen layers, with or without budgets,
-that never gives a status entry, as ``cover_directed`` does; no tile with
-fewer layers stopped. Three fail on the 0.2 dB rule with codestreams that
-match the model, in images of 57 to 200 samples whose double-model error is
-below 4 square LSB, where one sample one step off moves the PSNR by up to
-1 dB.
+The other 53 lines of ``dv/top/regress.list`` pass. Their CPU times are 1 to
+23 s, except ``output_hold_s2`` (72 s), ``err_race_submit`` (56 s) and
+``r1_full`` (216 s). ``small_r1_sweep`` passes in 2 s.
+
+The failures of ``constrained_s20`` and ``constrained_s24`` are one case.
+Each image has ROI in a component with the bypass style and MCT over
+components with different level counts. ffmpeg misdecodes ROI blocks
+(section 6.3), OpenJPEG refuses the MCT, and its MCT-free twin is then
+decoded with a fault of OpenJPEG's own. OpenJPEG 2.5.3's block decoder
+(``opj_t1_decode_cblk``) counts the four planes that precede the bypass
+passes from its plane count without the ROI shift, so with a shift s it
+reads s planes more with the MQ decoder than T.800 D.6 gives. In ``c20_1``
+the twin and ffmpeg's decode agree on component 0 (Y) and differ in
+component 1, the bypass component, and in component 2. In ``c24_3`` they
+differ in 25 samples of component 2, the bypass component, and in one
+sample of each of the others. No decoder reads these images correctly, so
+only the model confirms them, as for case 17 of ``model_ffmpeg_roi_s1``, and
+the two lines fail.
+
+The failure of ``constrained_s10`` is the case of small images. One index
+one step off, on a coefficient 0.0004 steps above a quantizer threshold,
+moves the PSNR of 130 samples at under 1 square LSB by 0.48 dB. The rule
+applies to every 9/7 component whose double-model error is above zero, so
+the line fails. Note that the encoder's reconstruction is the closer one to
+the source.
 
 6.5 Unit testbench runs
 -----------------------
@@ -1575,6 +1571,12 @@ the budgeted single layer hit. The three sixteen-layer bins of ``layers``
 (sixteen layers, and sixteen crossed with budgeted and not) stay missed
 while ``cover_directed`` fails. The whole CI list was not run with coverage
 on this revision.
+
+With the rate stage's sixteen-layer fix (commit 05ab822), both tests were
+run again without coverage. ``cover_jobs`` passed in 18 s of CPU and
+``cover_directed`` in 23 s, so the split adds well under a CPU-minute to CI.
+Coverage was not measured again on that commit, so the sixteen-layer bins
+are not counted as hit here.
 
 7.4 Cost
 --------
