@@ -514,8 +514,8 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - CI
      -
-   * - ``narrow_precincts``, ``cover_directed``, ``lossy_accuracy``,
-       ``model_lossy_accuracy``
+   * - ``narrow_precincts``, ``cover_jobs``, ``cover_directed``,
+       ``lossy_accuracy``, ``model_lossy_accuracy``
      - 16 coders
      - CI
      -
@@ -667,10 +667,13 @@ sampled for each component of the job. The constrained-random test reaches
 most bins by its weights, and the corner tests aim at the rest (empty and
 one-sample-wide bands, carry into a stuffed 0xFF, blocks without a one bit
 beside blocks that code every plane, an impossible budget).
-``cover_directed`` gives the CI list the bins that the constrained CI lines
-do not draw (ROI, sixteen layers, the budgeted-layer crosses, progression
-with tile-part split, one and two components with MCT and 1-bit signed
-samples).
+``cover_jobs`` gives the CI list the bins that the constrained CI lines do
+not draw (ROI, a budgeted single layer, progression with tile-part split,
+one and two components with MCT and 1-bit signed samples), and
+``cover_directed`` the sixteen-layer bins (sixteen layers with and without
+budgets). The sixteen-layer jobs are a test of their own, because a test
+that fails writes no coverage data, so a fault of sixteen layers would
+otherwise keep every bin of the other jobs out of the CI figures.
 Mb + s = 50 is reached with 16-bit samples and two guard bits, where HH has
 an Mb of 19 and the largest shift of 31 is allowed. Section 7.3 gives the
 bins that were hit.
@@ -962,8 +965,45 @@ it. OpenJPEG also refuses MCT over components with different level counts
 ("Tiles don't all have the same dimension"), which ffmpeg decodes exactly
 (cases 6, 14 and 23 of the same run).
 
+Where a CPRL image is also one that OpenJPEG refuses, no decoder reads it,
+and ffmpeg's misread headers then end in a refusal of their own, which can
+name a feature that ffmpeg does not implement. Three regression images were
+taken apart with ``hd_tb_j2kwalk.py``, a packet walker written from T.800
+B.9, B.10 and B.12 without the model, which decodes every packet header and
+fails unless the packets of each tile fill its tile-parts exactly, and which
+writes the same packets in LRCP order (the LRCP twin).
+
+* ``c26_1`` of ``constrained_s26``: 5/3 with RCT, three 9-bit unsigned
+  components with 4, 1 and 4 levels, styles 0x2E, 0x13 and 0x00, CPRL,
+  three layers, six tiles of 45 x 16 on a grid at (64, 15) with the image
+  at (69, 21). ffmpeg prints "prc ... outside limits" and stops with "Block
+  with length beyond 16 bits is not implemented" (its check is Lblock plus
+  floor(log2) of a block's new passes above 16), and OpenJPEG stops with
+  "Tiles don't all have the same dimension. Skip the MCT step". The walker
+  ends every one of the 882 packets of the six tiles exactly at its
+  tile-part end, and no length field is wider than 8 bits. ffmpeg decodes
+  the LRCP twin, and OpenJPEG decodes the original packet order with MCT
+  cleared and the components declared 10-bit. With the inverse RCT applied,
+  that decode equals ffmpeg's decode of the twin in every sample. The
+  codestream, which the encoder matches byte for byte, is therefore right,
+  and neither the model nor the specification is wrong. The first refusal
+  is ffmpeg's CPRL fault at the unaligned origin of tile 0, and the second
+  OpenJPEG's MCT limit.
+* ``c17_0`` of ``constrained_s17``: two 15-bit unsigned 9/7 components,
+  CPRL with tile-part split, tiles one sample wide. ffmpeg prints "prc 0 0
+  outside limits 0 3" and stops with "Too many passes is not implemented"
+  (a block's pass count reaching 100, against at most 64 in this image).
+  OpenJPEG decodes the codestream, ffmpeg decodes its LRCP twin, and both
+  reconstruct the source exactly.
+* ``c16_2`` of ``constrained_s16``: ICT over three 12-bit components with
+  5, 5 and 2 levels, CPRL. ffmpeg stops with "Block length 1 or lengthinc
+  62 is too large", OpenJPEG with its MCT limit. ffmpeg decodes the LRCP
+  twin, and the 9/7 check passes on it (worst judged difference 0.152 dB).
+
 The top-level testbench applies these findings as its waiver rules
-(Hoddesdon-J2K Top-Level Testbench, section 3.3). No codestream was found on which both
+(Hoddesdon-J2K Top-Level Testbench, section 3.3): a stated ffmpeg limit
+falls back to OpenJPEG, and an image that neither decoder reads for a
+listed reason is read through the twins. No codestream was found on which both
 decoders agree with each other and differ from the model.
 
 6.4 Top-level runs
@@ -1021,6 +1061,153 @@ cause of the differences seen at high precision. The lines
 ``constrained_s27``, ``constrained_big_s1`` and ``s2``, ``constrained_s2``,
 ``small_constrained_s2`` and ``corner_tiny_budget`` were not run on this
 revision.
+
+6.4.1 Regression lines, measured
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the rate stage's sixteen-layer fix, every line of
+``dv/top/regress.list`` was run once from one default-build binary of commit
+05ab822, and the lines of ``dv/top/top_small/regress.list`` from one small
+build of the same commit. The runs went two at a time on a loaded
+eight-core machine, with the arguments and limits of their lines and the
+runner's pass rule. The CPU limits of both lists were then set to twice the
+CPU seconds below, rounded up to a minute and at least 120 s. Every status
+entry of every line matched the model byte for byte. The three failures are
+checks of the decoded images, listed below with their cases.
+
+The constrained lines and their results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Line
+     - Result
+     - CPU s
+     - Case
+   * - ``constrained_s2``
+     - Pass
+     - 31
+     - ``c2_0`` completes. Its only tile leaves passes out, so no 9/7
+       component is judged
+   * - ``constrained_s3``
+     - Pass
+     - 34
+     - Layer 0 of ``c3_0.t0`` (182 of 191 bytes) is the later-budget case
+   * - ``constrained_s4``, ``s5``, ``s6``
+     - Pass
+     - 132, 159, 198
+     - The sixteen-layer tiles that stopped before (``c4_3.t0``,
+       ``c6_1.t0``) complete and match the model
+   * - ``constrained_s7``, ``s8``
+     - Pass
+     - 31, 40
+     -
+   * - ``constrained_s9``
+     - Pass
+     - 480
+     - The 9/7 components of ``c9_0`` that had missed by up to 1.1 dB are
+       now within the 0.2 dB rule
+   * - ``constrained_s10``
+     - Fail
+     - 54
+     - 0.2 dB rule on component 0 of ``c10_2`` (10 x 13 samples, 10-bit
+       unsigned 9/7 with five levels, ROI, LRCP). Its codestream matches
+       the model. The encoder's indices give 61.251 dB against the double
+       model's 60.768 dB (0.877 square LSB), a difference of 0.483 dB.
+       Exactly one index differs from the double quantizer: band 2 of
+       resolution 2 at (0, 0), 124 against 125, where the double
+       coefficient is 125.0004 steps. ``c10_0.t0``, with its two impossible
+       layers, matches the model
+   * - ``constrained_s11``, ``s12``, ``s13``
+     - Pass
+     - 59, 59, 21
+     - ``c11_3`` is within the 0.2 dB rule (0.000 dB on every component)
+   * - ``constrained_s14``, ``s15``, ``s16``
+     - Pass
+     - 8, 46, 62
+     -
+   * - ``constrained_s17``
+     - Pass
+     - 31
+     - ``c17_0`` is judged on OpenJPEG as a decoder limit (ffmpeg: "Too
+       many passes")
+   * - ``constrained_s18``, ``s19``
+     - Pass
+     - 25, 93
+     - ``c19_0.t0`` (sixteen budgeted layers) completes
+   * - ``constrained_s20``
+     - Fail
+     - 155
+     - Decode of ``c20_1`` (46 x 12, three 5-bit unsigned 5/3 components
+       with RCT, levels 5, 3 and 3, styles 0x22, 0x0D and 0x00, eight
+       layers, CPRL, three ROI rectangles). ffmpeg's sample (5, 0) of
+       component 1 is 1 against 0, OpenJPEG refuses MCT over other level
+       counts, and its MCT-free twin gives 8 against 0 at (0, 0) of
+       component 0 after the inverse RCT. The codestream matches the model
+   * - ``constrained_s21``
+     - Pass
+     - 1,999
+     - Tile ``c21_3.t1`` (28 x 20, three 5-bit components, nine budgeted
+       layers, ROI) takes 3,817,176 clocks in the rate stage, of which
+       2,794,760 in bisection over 278 sweeps, against 517,463 for
+       ``c21_3.t0`` of the same shape
+   * - ``constrained_s22``
+     - Pass
+     - 135
+     - ``c22_2`` is within the 0.2 dB rule
+   * - ``constrained_s23``
+     - Pass
+     - 63
+     - ``c23_1.t0`` (sixteen budgeted layers) completes
+   * - ``constrained_s24``
+     - Fail
+     - 159
+     - Decode of ``c24_3`` (10 x 9 in two tiles, three 10-bit unsigned 5/3
+       components with RCT, levels 0, 0 and 3, component 2 with style 0x15,
+       two layers, RPCL, two ROI rectangles). ffmpeg's sample (9, 0) of
+       component 0 is 1 against 0, and OpenJPEG's MCT-free twin gives 27
+       against 0 at (7, 0) of component 0 after the inverse RCT. The
+       codestream matches the model
+   * - ``constrained_s25``, ``s26``, ``s27``
+     - Pass
+     - 28, 76, 26
+     - ``c26_1`` is judged as a decoder limit, and both twins match the
+       source
+   * - ``constrained_big_s1``, ``big_s2``
+     - Pass
+     - 20, 15
+     - ``c102_0.t0`` (sixteen budgeted layers) completes
+   * - ``small_constrained_s2`` to ``s5``
+     - Pass
+     - 9, 60, 30, 70
+     -
+
+The other 53 lines of ``dv/top/regress.list`` pass. Their CPU times are 1 to
+23 s, except ``output_hold_s2`` (72 s), ``err_race_submit`` (56 s) and
+``r1_full`` (216 s). ``small_r1_sweep`` passes in 2 s.
+
+The failures of ``constrained_s20`` and ``constrained_s24`` are one case.
+Each image has ROI in a component with the bypass style and MCT over
+components with different level counts. ffmpeg misdecodes ROI blocks
+(section 6.3), OpenJPEG refuses the MCT, and its MCT-free twin is then
+decoded with a fault of OpenJPEG's own. OpenJPEG 2.5.3's block decoder
+(``opj_t1_decode_cblk``) counts the four planes that precede the bypass
+passes from its plane count without the ROI shift, so with a shift s it
+reads s planes more with the MQ decoder than T.800 D.6 gives. In ``c20_1``
+the twin and ffmpeg's decode agree on component 0 (Y) and differ in
+component 1, the bypass component, and in component 2. In ``c24_3`` they
+differ in 25 samples of component 2, the bypass component, and in one
+sample of each of the others. No decoder reads these images correctly, so
+only the model confirms them, as for case 17 of ``model_ffmpeg_roi_s1``, and
+the two lines fail.
+
+The failure of ``constrained_s10`` is the case of small images. One index
+one step off, on a coefficient 0.0004 steps above a quantizer threshold,
+moves the PSNR of 130 samples at under 1 square LSB by 0.48 dB. The rule
+applies to every 9/7 component whose double-model error is above zero, so
+the line fails. Note that the encoder's reconstruction is the closer one to
+the source.
 
 6.5 Unit testbench runs
 -----------------------
@@ -1374,6 +1561,24 @@ tests, which fail and are not counted.
 
 Every bin of ``band_shape``, ``block_content``, ``block_size``,
 ``levels``, ``mq_termination``, ``result`` and ``tile_origin`` was hit.
+
+After the split of section 4, ``make test COVERAGE=1
+T=cover_jobs,cover_directed`` was run on this revision with two jobs.
+``cover_jobs`` passed (53 s of CPU), and ``cover_directed`` failed: its
+first job, ``cover_budget_16`` (fifteen budgeted layers and an open
+sixteenth), gave no status before the 120 s CPU limit. ``make coverage`` on
+that run, which counts ``cover_jobs`` alone, found all 3 ``roi`` bins, all
+17 ``progression`` bins, one component with MCT, 1-bit signed samples and
+the budgeted single layer hit. The three sixteen-layer bins of ``layers``
+(sixteen layers, and sixteen crossed with budgeted and not) stay missed
+while ``cover_directed`` fails. The whole CI list was not run with coverage
+on this revision.
+
+With the rate stage's sixteen-layer fix (commit 05ab822), both tests were
+run again without coverage. ``cover_jobs`` passed in 18 s of CPU and
+``cover_directed`` in 23 s, so the split adds well under a CPU-minute to CI.
+Coverage was not measured again on that commit, so the sixteen-layer bins
+are not counted as hit here.
 
 7.4 Cost
 --------
