@@ -419,9 +419,12 @@ pdr, were also tried. They were stopped after four to eight minutes, with
 
 The two waivers are M01 and M31. M01 changes the ``last_level`` beat field
 of hd_dwt, which no module reads. An eqy proof of M01 split hd_dwt into
-about 8,400 partitions, far beyond the CI budget. A yosys ``equiv_make``,
-``equiv_simple`` and ``equiv_induct`` run of the flattened unit, with the RAM
-wrappers as black boxes, had not finished after 500 s and was stopped. M31
+about 8,400 partitions, far beyond the CI budget. In this revision the
+flattened unit was also given to yosys ``equiv_make``, ``equiv_struct``,
+``equiv_simple`` and ``equiv_induct``, with each RAM wrapper cut out so that
+its read data is an input shared by both sides and its address, data and
+enables are compared outputs. The run gave no result within its 25-minute
+limit, so M01 stays waived. M31
 counts the validation's area steps down instead of up. Only the table step
 stores a product in that phase and the slot product is read when the count
 reaches the slot step, so the mutant adds six multiplications of delay and
