@@ -64,10 +64,11 @@ the zero bit-planes of every block as committed state.
 ---------------
 
 Each block has a record and three contribution slots. The record holds the
-pass count, zero bit-planes, cache index, Lblock and the committed end
-(passes and bytes sent through the last committed layer). A slot holds one
-contribution through the layer in hand, with the terms of its codeword
-segments. The fields of a slot are listed below.
+pass count, zero bit-planes, cache index, Lblock, the committed end (passes
+and bytes sent through the last committed layer) and the fill mark of the
+layer in hand (section 2.1). A slot holds one contribution through the layer
+in hand, with the terms of its codeword segments. The fields of a slot are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -154,15 +155,15 @@ several segments (terminate-all, bypass) reads its entries again from the
 committed end and sends the segment lengths four to a beat. A cut pass that
 ends a segment stays in the open segment.
 
-When a canonical walk ends, the walker sets up the first precinct again
-in the free bank while the coder drains, so the next canonical sweep of the
+When a canonical walk ends, the walker sets up the first precinct again in
+the free bank while the coder drains, so the next canonical sweep of the
 layer starts its first marking walk at once. A sweep then costs about 25
-clocks beyond its operations: about 21 for the last packet's header to
-leave the coder, the clock in which the sweep total is taken, and the
-coder trial that opens the next sweep. The next sweep starts in
-the clock after that, while the slots change roles, because its first slot
-read comes two clocks later at the earliest. Only a kept fill trial holds
-it a clock more, because the tally keeps that trial's totals then.
+clocks beyond its operations: about 21 for the last packet's header to leave
+the coder, the clock in which the sweep total is taken, and the coder trial
+that opens the next sweep. The next sweep starts in the clock after that,
+while the slots change roles, because its first slot read comes two clocks
+later at the earliest. Only a kept fill trial holds it a clock more, because
+the tally keeps that trial's totals then.
 
 Every sweep except the commit sweep is a trial of the coder, so its tree
 updates are dropped with it. The sweep total is the sum over the packets of
@@ -430,14 +431,11 @@ wrappers.
    * - Pass cache
      - 4 x 2,048 x 32 bits
      - ``hd_ram_1p``
-   * - Block records
-     - 4,096 x 56 bits
+   * - Block records with the fill marks
+     - 4,096 x 61 bits
      - ``hd_ram_banked``
    * - Contribution slots
      - 3 x 4,096 x 59 bits
-     - ``hd_ram_banked``
-   * - Fill marks
-     - 4,096 x 5 bits
      - ``hd_ram_banked``
    * - Fill records, and pass counts while loading
      - 4,096 x 39 bits
@@ -464,15 +462,21 @@ blocks of one parity meet a queue twice before it drains. The preparation
 pass reads block k while it writes block k - 1, so it never waits.
 ``hd_ram_banked_chk`` asserts that no write finds its queue full.
 
-The banks of the block records, the slots and the fill marks are built from
-macros of at most 1,024 words (``DEPTH_MAX``), in two rows, because the
-source decides on the read data in the clock in which it arrives, and a
-2,048-word macro delivers it about 1.7 ns later at the slow corner. This
-costs 0.29 mm² of macro area. Only layout, marking and code operations read
-the records and slots. The record of a committed block is written a clock
-after its code operation, with its new Lblock formed from the registered
-record and trial slot, and ``hd_rate_slots_chk`` asserts that no operation
-reads that block in the clock of the write.
+The banks of the block records and the slots are built from macros of at
+most 1,024 words (``DEPTH_MAX``), in two rows, because the source decides on
+the read data in the clock in which it arrives, and a 2,048-word macro
+delivers it about 1.7 ns later at the slow corner. This costs 0.29 mm² of
+macro area. Only layout, marking and code operations read the records and
+slots. The record of a committed block is written a clock after its code
+operation, with its new Lblock formed from the registered record and trial
+slot, and ``hd_rate_slots_chk`` asserts that no operation reads that block
+in the clock of the write.
+
+A fill mark is written with the rest of the record word as read: by the
+preparation pass, by a move of fill step 1 as the block is marked, and for
+a kept trial of fill step 2 a clock after the record of its block is read
+again, while no operation runs. ``hd_rate_slots_chk`` asserts that the
+record port has at most one writer a clock.
 
 Lengths and byte counts are stored in 15 bits, because a block's bytes
 never pass its code-byte area, at most 31,168 bytes (encoder specification,
@@ -536,7 +540,7 @@ The state of the parts of the stage in this build is listed below.
        U=rate``), on a path from a slot macro through the source to the
        input stage of the coder. Hold slack before placement is -0.878 ns
    * - Macro area
-     - 9.32 mm² against the 8 mm² budget (``make memories``). The coder's
+     - 9.12 mm² against the 8 mm² budget (``make memories``). The coder's
        node memories hold 2.91 mm² of it, the slots 3.17 mm² and the pass
        cache 1.12 mm²
    * - Logic size

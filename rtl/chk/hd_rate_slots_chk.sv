@@ -19,7 +19,8 @@ module hd_rate_slots_chk
     input logic                         rd_en,
     input logic           [BLOCK_W-1:0] rd_addr,
     input logic                         sent_held,
-    input logic           [BLOCK_W-1:0] sent_block
+    input logic           [BLOCK_W-1:0] sent_block,
+    input logic           [        4:0] rec_writers
 );
 
   function automatic logic fits(input logic [LEN_W-1:0] length);
@@ -43,6 +44,10 @@ module hd_rate_slots_chk
 
   a_sent_bytes :
   assert property (rec_wr_en |-> fits(rec_wr_data.sent_bytes));
+
+  // the record port has one writer a clock, so no record or mark is lost
+  a_one_record_writer :
+  assert property ($onehot0(rec_writers));
 
   // a committed record written a clock late is not read in that clock
   a_sent_unread :

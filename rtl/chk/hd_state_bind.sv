@@ -35,5 +35,6 @@ bind hd_rate_slots hd_rate_slots_chk #(
     .rd_en       (rd_en),
     .rd_addr     (rd_addr),
     .sent_held   (sent_held),
-    .sent_block  (sent_block)
+    .sent_block  (sent_block),
+    .rec_writers ({info_valid, sent_held, prep_have, bound_mark, fill_held})
 );

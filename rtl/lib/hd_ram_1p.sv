@@ -8,8 +8,11 @@ module hd_ram_1p #(
     parameter  int unsigned DEPTH     = 1024,
     // 0 where every write has a full mask, which allows macros without one
     parameter  bit          MASKED    = 1'b1,
-    // deepest macro used, 0 for any, because shallower macros read sooner
+    // Deepest macro used, or 0 for any, because shallower macros read
+    // sooner. Only the macro choice of synthesis reads it.
+    /* verilator lint_off UNUSEDPARAM */
     parameter  int unsigned DEPTH_MAX = 0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -123,6 +123,7 @@ package hd_rate_pkg;
 
   // Largest length bits less floor(log2 p) of the segments of a
   // contribution, the open one included
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WIDTH_W-1:0] contribution_width(input hd_rate_slot_t slot);
     logic [PASS_W-1:0]  open_passes;
     logic [WIDTH_W-1:0] width;
@@ -134,6 +135,7 @@ package hd_rate_pkg;
     end
     return width;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Empty contribution that starts at a block's committed end
   function automatic hd_rate_slot_t slot_empty(input logic [PASS_W-1:0] passes,

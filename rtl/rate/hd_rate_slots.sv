@@ -70,7 +70,9 @@ module hd_rate_slots
     logic [STORED_LEN_W-1:0] open_byte;
   } slot_store_t;
 
+  // The fill mark of the layer in hand shares the record's word.
   typedef struct packed {
+    logic [FILLED_W-1:0]     filled;
     logic [PASS_W-1:0]       passes;
     logic [PLANE_W-1:0]      zero_planes;
     logic [CACHE_W:0]        base;
@@ -92,8 +94,10 @@ module hd_rate_slots
     return stored;
   endfunction
 
-  function automatic block_store_t narrow_block(input hd_rate_block_t block);
+  function automatic block_store_t narrow_block(input hd_rate_block_t block,
+                                                input logic [FILLED_W-1:0] mark);
     block_store_t stored;
+    stored.filled      = mark;
     stored.passes      = block.passes;
     stored.zero_planes = block.zero_planes;
     stored.base        = block.base;
@@ -115,6 +119,8 @@ module hd_rate_slots
     return slot;
   endfunction
 
+  // the fill mark is read apart
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic hd_rate_block_t widen_block(input block_store_t stored);
     hd_rate_block_t block;
     block.passes      = stored.passes;
@@ -125,6 +131,7 @@ module hd_rate_slots
     block.lblock      = stored.lblock;
     return block;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                          rd_en;
   logic           [ BLOCK_W-1:0] rd_addr;
@@ -135,21 +142,22 @@ module hd_rate_slots
   logic           [ BLOCK_W-1:0] slot_wr_addr;
   hd_rate_slot_t  [   SLOTS-1:0] slot_wr_data;
   hd_rate_slot_t  [   SLOTS-1:0] slot_rd_data;
-  logic                          filled_wr_en;
-  logic           [ BLOCK_W-1:0] filled_wr_addr;
-  logic           [FILLED_W-1:0] filled_wr_data;
+  logic           [FILLED_W-1:0] rec_wr_filled;
+  logic                          fill_held;
+  logic           [ BLOCK_W-1:0] fill_held_block;
   logic           [   BLOCK_W:0] prep_k;
   logic                          prep_reading;
   logic                          prep_have;
   logic           [ BLOCK_W-1:0] prep_have_k;
-  logic           [   SLOTS+1:0] crowded;
+  logic           [     SLOTS:0] crowded;
   block_store_t                  rec_stored;
   slot_store_t    [   SLOTS-1:0] slot_stored;
 
-  // Records and slots are read as the source takes an operation, and also
-  // for the preparation pass.
-  assign rd_en   = read || prep_reading;
-  assign rd_addr = prep_reading ? prep_k[BLOCK_W-1:0] : read_block;
+  // Records and slots are read as the source takes an operation, for the
+  // preparation pass, and for the record of a block that a kept fill trial
+  // of step 2 marks, which the source does not hold by then.
+  assign rd_en   = read || prep_reading || fill_mark;
+  assign rd_addr = prep_reading ? prep_k[BLOCK_W-1:0] : fill_mark ? fill_mark_block : read_block;
 
   // ---------------------------------------------------------------------------
   // Memories
@@ -173,7 +181,7 @@ module hd_rate_slots
       .rd_data(rec_stored),
       .wr_en  (rec_wr_en),
       .wr_addr(rec_wr_addr),
-      .wr_data(narrow_block(rec_wr_data)),
+      .wr_data(narrow_block(rec_wr_data, rec_wr_filled)),
       .crowded(crowded[SLOTS])
   );
 
@@ -200,30 +208,7 @@ module hd_rate_slots
 
   assign rec = widen_block(rec_stored);
 
-  // fill mark of the layer in hand
-  hd_ram_banked #(
-      .WIDTH    (FILLED_W),
-      .DEPTH    (BLOCKS_MAX),
-      .QUEUE    (WRITE_QUEUE),
-      .DEPTH_MAX(MACRO_DEPTH_MAX)
-  ) u_filled (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(filled),
-      .wr_en  (filled_wr_en),
-      .wr_addr(filled_wr_addr),
-      .wr_data(filled_wr_data),
-      .crowded(crowded[SLOTS+1])
-  );
-
-  // the preparation pass clears every block's mark for the new layer
-  assign filled_wr_en = prep_have || fill_mark || bound_mark || info_valid;
-  assign filled_wr_addr = prep_have ? prep_have_k : fill_mark ? fill_mark_block :
-                          bound_mark ? bound_mark_block : info_k;
-  assign filled_wr_data = prep_have ? FILLED_NONE : fill_mark ? FILLED_STEP2 :
-                          bound_mark ? {2'b11, bound_round} : FILLED_NONE;
+  assign filled = rec_stored.filled;
 
   assign hi_slot = slot_rd_data[role_hi];
   assign lo_slot = slot_rd_data[role_lo];
@@ -278,15 +263,23 @@ module hd_rate_slots
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       sent_held <= 1'b0;
+      fill_held <= 1'b0;
     end else begin
       sent_held <= sent_write;
+      fill_held <= fill_mark;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_mark) begin
+      fill_held_block <= fill_mark_block;
     end
   end
 
   always_ff @(posedge clk) begin
     if (sent_write) begin
       sent_block <= mark_block;
-      sent_rec   <= narrow_block(rec);
+      sent_rec   <= narrow_block(rec, filled);
       sent_slot  <= narrow_slot(trial_slot);
     end
   end
@@ -306,12 +299,13 @@ module hd_rate_slots
   // fill trial moves its one block's upper slot. A committed block moves its
   // sent end and Lblock on a clock later.
   always_comb begin
-    slot_wr_en   = '0;
-    slot_wr_addr = mark_block;
-    slot_wr_data = '0;
-    rec_wr_en    = 1'b0;
-    rec_wr_addr  = mark_block;
-    rec_wr_data  = rec;
+    slot_wr_en    = '0;
+    slot_wr_addr  = mark_block;
+    slot_wr_data  = '0;
+    rec_wr_en     = 1'b0;
+    rec_wr_addr   = mark_block;
+    rec_wr_data   = rec;
+    rec_wr_filled = filled;
 
     if (prep_have) begin
       slot_wr_addr          = prep_have_k;
@@ -328,6 +322,8 @@ module hd_rate_slots
       slot_wr_data[role_hi] = fill_slot;
     end
 
+    // A fill mark is written with the record as read, because no other
+    // write to the record comes between.
     if (info_valid) begin
       rec_wr_en               = 1'b1;
       rec_wr_addr             = info_k;
@@ -336,6 +332,7 @@ module hd_rate_slots
       rec_wr_data.zero_planes = info_zero_planes;
       rec_wr_data.base        = info_base;
       rec_wr_data.lblock      = 5'd3;
+      rec_wr_filled           = FILLED_NONE;
     end else if (sent_held) begin
       rec_wr_en               = 1'b1;
       rec_wr_addr             = sent_block;
@@ -343,6 +340,19 @@ module hd_rate_slots
       rec_wr_data.sent_passes = sent_point.passes;
       rec_wr_data.sent_bytes  = sent_point.length;
       rec_wr_data.lblock      = sent_lblock;
+      rec_wr_filled           = sent_rec.filled;
+    end else if (prep_have) begin
+      rec_wr_en     = 1'b1;
+      rec_wr_addr   = prep_have_k;
+      rec_wr_filled = FILLED_NONE;
+    end else if (bound_mark) begin
+      rec_wr_en     = 1'b1;
+      rec_wr_addr   = bound_mark_block;
+      rec_wr_filled = {2'b11, bound_round};
+    end else if (fill_held) begin
+      rec_wr_en     = 1'b1;
+      rec_wr_addr   = fill_held_block;
+      rec_wr_filled = FILLED_STEP2;
     end
   end
 
