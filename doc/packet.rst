@@ -221,9 +221,12 @@ resolution holds precincts.
        outer value
 
 The candidate waits in a register while the packet in hand is offered, and
-the search goes on to the next one. A packet is offered four clocks after
-its candidate is taken: its precinct column and row, then the precinct
-index over two clocks. ``hd_t2_iter_chk`` asserts that a running search
+the search goes on to the next one. The candidate is taken in the clock
+after ``advance`` and refilled in the clock after it is taken, because
+``advance`` comes late from the rate stage's walk and must reach only the
+state register. A packet is offered four clocks after its candidate is
+taken: its precinct column and row, then the precinct index over two
+clocks. ``hd_t2_iter_chk`` asserts that a running search
 never goes more than 17 clocks without a candidate, which is the cost of a
 row after five resolutions without precincts. No minimum over the pairs
 lies on the position update, so the iterator of a previous revision, whose
@@ -976,10 +979,10 @@ sets others).
      - 19,320
 
 The banked block state and the iterator of section 1.3 moved these sums by
-less than 1.2% (``make test T=t2`` on commit 843cb9c), because the packet
-stage of these tiles waits on the output and the coder, not on the
-iterator. On the t2 tests the commit sweeps of the rate stage, which walk
-the same iterator, took 222,198 clocks against 239,914 on commit 4e54045.
+less than 1.3% (``make test T=t2`` on commit c78dff6 against 4e54045),
+because the packet stage of these tiles waits on the output and the coder,
+not on the iterator. Over the t2 tests the commit sweeps of the rate stage,
+which walk the same iterator, took 224,923 clocks against 239,914.
 
 The bound checker ``hd_t2_perf_chk`` prints a ``PERF t2`` line a tile, in
 the unit tests and at the top level. It gives the clocks from the job to
@@ -1022,7 +1025,7 @@ has nearly left, because the body steps issue their reads in walk order.
 ============
 
 ``hd_t2`` was synthesized and timed before placement at the slow corner of
-IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit 843cb9c, which has
+IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit c78dff6, which has
 the stream of walk steps, the two readers, the header queue, the banked
 block state and the iterator of section 1.3. The results are listed below.
 
@@ -1032,7 +1035,7 @@ block state and the iterator of section 1.3. The results are listed below.
    * - Figure
      - Value
    * - Standard cells
-     - 186,383, against a budget of 90,000
+     - 186,427, against a budget of 90,000
    * - Flops
      - 35,797, against a budget of 15,000
    * - SRAM macros
@@ -1040,7 +1043,7 @@ block state and the iterator of section 1.3. The results are listed below.
    * - Worst setup slack
      - +1.111 ns, inside the bit packer
    * - Worst setup slack through the iterator
-     - +4.697 ns, ``it_comp`` through the precinct grid to ``it_prec``
+     - +4.720 ns, ``it_comp`` through the precinct grid to ``it_prec``
        (``report_checks`` through the iterator's cells on the same
        netlist)
    * - Worst hold slack before placement
@@ -1050,8 +1053,12 @@ The hold figure is the macro's hold time of 1.008 ns against an ideal
 clock with no wire delay, which the layout flow repairs with delay cells.
 On commit ee8830e, with the stepping iterator, the unit took 184,165 cells
 and 35,273 flops, its iterator 8,153 cells and 161 flops, and the worst
-setup slack was +0.531 ns in the bit packer. The largest sub-units on
-commit 843cb9c are listed below.
+setup slack was +0.531 ns in the bit packer. In ``make synth U=rate`` on
+commit c78dff6 the worst path through the iterator (``report_checks``
+through its cells), from the rate stage's block state through ``advance``
+to the iterator's state register, has +0.550 ns. It missed by 0.612 ns on commit 843cb9c, where ``advance`` also
+took the candidate. The largest sub-units on commit c78dff6 are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1069,7 +1076,7 @@ commit 843cb9c are listed below.
      - 15,005, 8,570
      - 3,206, 2,669
    * - Iterator (``hd_t2_iter``)
-     - 10,355
+     - 10,399
      - 685
    * - Bit packer (``hd_t2_pack``)
      - 7,932
