@@ -820,7 +820,8 @@ of an earlier step. A write whose bank is read in the same clock waits in a
 two-entry queue of that bank, and a read of a waiting word takes it from
 the queue. While a queue holds a write, the read stage takes no block step,
 so the write drains in the next clock. The t2 tests' packet-stage clocks
-changed by less than 0.1% in sum (``make test T=t2``).
+changed by less than 0.1% in sum (``make test T=t2`` on commit ee8830e
+against 4e54045).
 
 The codeword segments of a block are written while its pass entries arrive
 and read only while its contribution is sent, so their memory has one
