@@ -29,8 +29,8 @@ class hd_tb_cover;
   // ---------------------------------------------------------------------------
 
   covergroup components_mct with function sample (int comps, bit mct);
-    // Verilator names the bins of an array bin by index, not by value, so
-    // each count gets a bin of its own name.
+    // The simulator names the bins of an array bin by index, not by value,
+    // so each count gets a bin of its own name.
     cp_comps: coverpoint comps {
       bins one = {1};
       bins two = {2};
