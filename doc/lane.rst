@@ -483,7 +483,7 @@ watchdog ends a hung test. The tests run by
        tests)
 
 All 30 tests passed on this revision (``make test T=mq,rdhull,lane``), and
-so did the 34 tests of the lane testbench (``make test T=lane_tb``).
+so did the 35 tests of the lane testbench (``make test T=lane_tb``).
 Throughput of the lane on the target tiles and the MQ busy figure depend on
 the scheduler and the tile and are given in section 9.
 
@@ -494,9 +494,10 @@ The lane is synthesized by ``syn/synth.sh lane`` (the run that ``make synth
 U=lane`` makes), which keeps the hierarchy below the lane, maps it to the
 slow-corner library of the PDK and times it at 64 MHz before placement, on
 data pins only. Cell counts are standard cells including flops, with the
-SRAM macros left out. The run on commit 375fdc6 and one run on this
-revision give the figures below. The lane holds 35 macros and 3.80 mm² with
-its cells, against 37 and 3.9 mm² before.
+SRAM macros left out. The lane with eight coefficient banks and one run on
+this revision give the figures below. The lane holds 22 macros of 1.454 mm²
+against its budget of 1.5 mm² (``make memories``), and 2.57 mm² with its
+cells. With eight banks it held 30 macros of 2.17 mm².
 
 .. list-table::
    :header-rows: 1
@@ -506,16 +507,16 @@ its cells, against 37 and 3.9 mm² before.
      - Cells now
      - Flops now
    * - ``hd_bpc``
-     - 52,955
      - 52,923
-     - 4,666
+     - 45,972
+     - 4,679
    * - ``hd_mq``
-     - 11,054
      - 11,009
+     - 11,048
      - 1,550
    * - ``hd_rdhull``
-     - 7,504
      - 7,497
+     - 7,587
      - 935
    * - ``hd_lane_wr``
      - 6,609
@@ -526,14 +527,14 @@ its cells, against 37 and 3.9 mm² before.
      - 568
      - 230
    * - Lane
-     - 78,690
      - 78,606
-     - 9,024
+     - 71,784
+     - 9,037
 
-The budget of 60,000 cells a lane is not met. The changes of this revision
-are given in Hoddesdon-J2K Bit-Plane Coder (hd_bpc), section 11, and in
-section 2.3.
-The largest remaining parts are listed below.
+``hd_mq`` and ``hd_rdhull`` are unchanged, and their counts move by about
+one percent between runs. The budget of 60,000 cells a lane is not met. The
+changes of this revision are given in Hoddesdon-J2K Bit-Plane Coder
+(hd_bpc), section 11. The largest remaining parts are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -542,15 +543,15 @@ The largest remaining parts are listed below.
      - Cells
      - Cause
    * - Pass engines of ``hd_bpc``, three
-     - 34,090
-     - Each keeps a window of 12 columns by 6 rows of 13-bit samples (4,153
+     - 31,732
+     - Each keeps a window of 12 columns by 6 rows of 13-bit samples (4,108
        flops in all) with its capture and shift muxes, and takes every
-       window row through an 8 to 1 mux from the banks.
+       stripe row through a 4 to 1 mux from the banks.
    * - ``hd_bpc`` around the engines
-     - 18,323
-     - 32 sample decoders at the banks, the summary scan over 16 words
-       picked from the banks, the bank arbiter and address muxes, and the
-       drain.
+     - 13,112
+     - 24 sample decoders at the banks and row memories, the summary scan
+       over 16 words picked from the banks, the bank arbiter and address
+       muxes, and the drain.
    * - Pass-length entries of ``hd_mq``
      - 6,147
      - Eight entries, each with three 24-bit lengths and their compares.
@@ -559,43 +560,105 @@ The largest remaining parts are listed below.
      - Eight beats of 128 data and 16 strobe bits, in flops because the
        smallest two-port macro takes more area.
 
-The worst setup path has 2.95 ns of slack at the slow corner. It runs from
+The worst setup path has 3.13 ns of slack at the slow corner. It runs from
 a coefficient bank of ``hd_bpc`` through the summary scan into its count
-register, through 22 gates. Hold fails by 0.93 ns before placement, which
+register, through 21 gates. Hold fails by 0.96 ns before placement, which
 the clock tree and hold repair of the layout must fix.
 
 9. Throughput
 =============
 
+9.1 Lane Alone
+--------------
+
+The losses of the lane itself are measured by ``lane_tb_target_s70``
+(Hoddesdon-J2K Lane Testbench, section 3.8), which codes twelve 64 x 64
+high-band blocks of about eleven pairs a sample with fills that never wait.
+``hd_lane_perf_chk`` gives every clock in which the lane holds a block and
+takes no pair one cause (section 6). The lane of three revisions gave the
+figures below, each run coding the same 527,638 pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Revision
+     - Lane-busy clocks
+     - Pairs taken in lane-busy clocks
+   * - Eight banks of 128 words
+     - 562,868
+     - 93.7%
+   * - Four banks of 256 words and two row memories
+     - 557,929
+     - 94.6%
+   * - This revision, with the first column found as rows land and the
+       right slot handed over at a step
+     - 551,382
+     - 95.7%
+
+The 23,744 clocks lost on this revision have the causes listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Clocks
+   * - ``load``
+     - 8,688
+   * - ``emit``
+     - 7,144
+   * - ``scan``
+     - 3,108
+   * - ``between``
+     - 1,677
+   * - ``stripe``
+     - 1,549
+   * - ``search``
+     - 1,156
+   * - ``marker``
+     - 348
+   * - ``end``, ``plane`` and ``other``
+     - 74
+
+Of these, 13,652 fall while the significance queue is drained. In the
+planes where the significance pass codes one or two samples in a group and
+then moves to a group further on, each such group waits for the read of a
+new window, a clock to request it and a clock to read it, and its first
+column is then counted under ``emit``. A column that needs its right
+neighbour waits as well when the right slot is read after the left one. The
+summary scan costs 259 clocks a block, one a group and three more.
+
+9.2 Target Tiles
+----------------
+
 MQ busy on the target tiles is measured by the ``perf_lossless`` test of
-``make perf``. On this revision, run alone from the top-level build, it gave
-the figures below against a target of 75%. The 9/7 case with sixteen
-budgeted layers was not run.
+``make perf``, against a target of 75%. On this revision, run alone from the
+top-level build, it gave the figures below. The runs with 32 x 32 blocks and
+the 9/7 runs with sixteen budgeted layers were not made on this revision.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Lossless, one layer
+     - Lossless, one layer, 64 x 64 blocks
    * - MQ busy during block coding
-     - 74.3%
+     - 74.1%
    * - Lane busy during block coding
-     - 80.4%
+     - 78.4%
    * - Pairs taken in lane-busy clocks
-     - 92.4%
+     - 94.5%
    * - Tile period
-     - 0.875 cycles a sample
+     - 0.839 cycles a sample
    * - Pairs a sample
      - 10.87
 
-The figure is mostly set outside the lane. Block-coding time counts every
-clock in which any lane holds a block, and every pair is coded once, so MQ
-busy is close to the pairs per sample divided by 16 times the cycles per
-sample of the tile period while the front stage sets that period. These
-figures bound it at 77.6%. Inside a lane the coder took a pair in 92% of the clocks of random
-blocks without stalls (``dv/unit/mq``), and the bit-plane coder sends 0.96
-symbols a clock on dense 64 x 64 blocks (``bpc_dense_s10``). A lane is also
-idle for the fill of its next block and the summary scan (one clock a
-group), at least 1,280 clocks for a 64 x 64 block against about 48,000
-clocks of coding at 11 pairs a sample.
-
+Before the four-bank coder the same test gave 74.3%, with lanes busy 80.4%
+of the block-coding time and a pair in 92.4% of their busy clocks, at a tile
+period of 0.875 cycles a sample. Counted by ``hd_lane_perf_chk`` over the
+whole run, the lanes now lose 5.5% of their busy clocks, with ``load`` and
+``emit`` at 1.8% each as in section 9.1, and the summary scan and the clocks
+between blocks at 0.5% each. MQ busy is set
+mostly by the clocks in which a lane holds no block while another lane
+does, 21.6% of the lane clocks of block coding, which the fetch of the next
+block and the dispatch decide. A 64 x 64 block needs at least 1,024 beats of
+port A before it can start, and a lane starts it only after its passes have
+finished reading the last block.
