@@ -1070,7 +1070,7 @@ build of the same commit. The runs went two at a time on a loaded
 eight-core machine, with the arguments and limits of their lines and the
 runner's pass rule. The CPU limits of both lists were then set to twice the
 CPU seconds below, rounded up to a minute and at least 120 s. Every status
-entry of every line matched the model byte for byte. The three failures are
+entry of every line matched the model byte for byte. The failures are
 checks of the decoded images, listed below with their cases.
 
 The constrained lines and their results are given in the following table.
@@ -1114,7 +1114,7 @@ The constrained lines and their results are given in the following table.
        the model. The encoder's indices give 61.251 dB against the double
        model's 60.768 dB (0.877 square LSB), a difference of 0.483 dB.
        Exactly one index differs from the double quantizer: band 2 of
-       resolution 2 at (0, 0), 124 against 125, where the double
+       resolution 2 at row 0, column 0, 124 against 125, where the double
        coefficient is 125.0004 steps. ``c10_0.t0``, with its two impossible
        layers, matches the model
    * - ``constrained_s11``, ``s12``, ``s13``
@@ -1185,6 +1185,22 @@ The other 53 lines of ``dv/top/regress.list`` pass. Their CPU times are 1 to
 23 s, except ``output_hold_s2`` (72 s), ``err_race_submit`` (56 s) and
 ``r1_full`` (216 s). ``small_r1_sweep`` passes in 2 s.
 
+The lines of ``dv/top/top_mid/regress.list`` ran on one middle build of the
+same commit, with the same rule for its limits. ``mid_constrained_s3``,
+``mid_r1_sweep`` and ``mid_multi_tile`` pass (47, 8 and 1 s).
+``mid_constrained_s2`` stopped on the default 120 s CPU limit and passed
+when run again with a limit of 1,500 s, in 273 s. Its tile ``c2_0.t0`` (47 x
+33, three 16-bit 5/3 components, ROI in two of them, one budgeted layer,
+CPRL) took 1,178,075 clocks of its 1,373,512-clock watchdog window,
+1,089,819 of them in the rate stage and 901,267 in bisection over 21 sweeps,
+against 53,002 in the packet stage. ``mid_constrained_s1`` fails the 0.2 dB
+rule on component 0 of ``c1_1`` (14-bit 9/7, three levels, style 0x15, 1,584
+samples): 101.372 dB against the double model's 100.722 dB (0.0227 square
+LSB), a difference of 0.649 dB. Its codestream matches the model, and
+exactly one index differs from the double quantizer, in the LL band at row
+2, column 3: -17,802 against -17,801, where the double coefficient is
+-17,801.9985 steps.
+
 The failures of ``constrained_s20`` and ``constrained_s24`` are one case.
 Each image has ROI in a component with the bypass style and MCT over
 components with different level counts. ffmpeg misdecodes ROI blocks
@@ -1200,12 +1216,12 @@ sample of each of the others. No decoder reads these images correctly, so
 only the model confirms them, as for case 17 of ``model_ffmpeg_roi_s1``, and
 the two lines fail.
 
-The failure of ``constrained_s10`` is the case of small images. One index
-one step off, on a coefficient 0.0004 steps above a quantizer threshold,
-moves the PSNR of 130 samples at under 1 square LSB by 0.48 dB. The rule
-applies to every 9/7 component whose double-model error is above zero, so
-the line fails. Note that the encoder's reconstruction is the closer one to
-the source.
+The failures of ``constrained_s10`` and ``mid_constrained_s1`` are one
+case. A single index one step off, on a coefficient within 0.002 steps of a
+quantizer threshold, moves the PSNR of a component whose double-model error
+is below 1 square LSB by about 0.5 dB. The rule applies to every 9/7
+component whose double-model error is above zero, so both lines fail. Note that in both the encoder's reconstruction is the
+closer one to the source.
 
 6.5 Unit testbench runs
 -----------------------
