@@ -1073,6 +1073,13 @@ CPU seconds below, rounded up to a minute and at least 120 s. Every status
 entry of every line matched the model byte for byte. The failures are
 checks of the decoded images, listed below with their cases.
 
+Every constrained line but ``constrained_s21`` was then run a second time
+with its new limit, one run at a time, and each gave the same result within
+it. The largest share of a limit taken in that run was 62.6 of 120 s
+(``constrained_s10``), and ``constrained_s9`` took 515 of 1,020 s. The CI
+list of the same binary, run one line at a time, passed all 56 lines in
+654 s of CPU.
+
 The constrained lines and their results are given in the following table.
 
 .. list-table::
