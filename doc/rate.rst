@@ -536,7 +536,7 @@ The state of the parts of the stage in this build is listed below.
        its first code beat, and a band beat before each band's blocks, so a
        packet is walked twice with its band beats in each walk
    * - Timing at 64 MHz, slow corner
-     - Met before placement with 0.728 ns of setup slack (``make synth
+     - Met before placement with 0.724 ns of setup slack (``make synth
        U=rate``), on a path from a slot macro through the source to the
        input stage of the coder. Hold slack before placement is -0.878 ns
    * - Macro area
@@ -544,9 +544,9 @@ The state of the parts of the stage in this build is listed below.
        node memories hold 2.91 mm² of it, the slots 3.17 mm² and the pass
        cache 1.12 mm²
    * - Logic size
-     - 214,436 cells and 33,039 flops (``make synth U=rate``) against the
+     - 213,914 cells and 32,981 flops (``make synth U=rate``) against the
        budget of 90,000 cells and 15,000 flops. The header coder of the
-       packet stage holds 92,305 cells and 12,411 flops of it, and
+       packet stage holds 92,352 cells and 12,411 flops of it, and
        ``hd_t2_geom`` 27,859 cells and 8,031 flops. The largest tables in
        flops of the rate stage's own modules have 16 entries (tile-part
        bytes, bin bytes, the tally's queue of packet bodies), each below
