@@ -669,7 +669,8 @@ one-sample-wide bands, carry into a stuffed 0xFF, blocks without a one bit
 beside blocks that code every plane, an impossible budget).
 ``cover_directed`` gives the CI list the bins that the constrained CI lines
 do not draw (ROI, sixteen layers, the budgeted-layer crosses, progression
-with tile-part split, one component with MCT and 1-bit signed samples).
+with tile-part split, one and two components with MCT and 1-bit signed
+samples).
 Mb + s = 50 is reached with 16-bit samples and two guard bits, where HH has
 an Mb of 19 and the largest shift of 31 is allowed. Section 7.3 gives the
 bins that were hit.
@@ -682,7 +683,9 @@ bins that were hit.
      - Bins
    * - Components and MCT
      - ``components_mct``
-     - 1, 2, 3, 4 components crossed with MCT on and off
+     - 1, 2, 3, 4 components crossed with MCT on and off. MCT on one or
+       two components is refused (encoder specification, section 13), and
+       the refused job is sampled
    * - Precision
      - ``precision``
      - 1, 2 to 8, 9 to 15, 16, crossed with signedness

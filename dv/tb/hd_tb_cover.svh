@@ -29,7 +29,14 @@ class hd_tb_cover;
   // ---------------------------------------------------------------------------
 
   covergroup components_mct with function sample (int comps, bit mct);
-    cp_comps: coverpoint comps {bins comps[] = {[1 : 4]};}
+    // Array bins are named by index here, not by value, so each count
+    // gets a bin of its own name.
+    cp_comps: coverpoint comps {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+    }
     cp_mct: coverpoint mct;
     x_comps_mct: cross cp_comps, cp_mct;
   endgroup

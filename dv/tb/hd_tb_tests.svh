@@ -938,10 +938,10 @@ class hd_tb_tests;
 
   // Small jobs for the cover point bins that the constrained-random CI lines
   // do not draw: ROI shift zero, shift at the largest Mb and Mb + s of 50,
-  // 1-bit signed samples, one component with MCT, sixteen layers, budgeted
-  // one and sixteen layers, and every progression with and without
-  // tile-part split. One component with MCT and PCRL with tile-part split
-  // are refused.
+  // 1-bit signed samples, one and two components with MCT, sixteen layers,
+  // budgeted one and sixteen layers, and every progression with and without
+  // tile-part split. MCT on fewer than three components and PCRL with
+  // tile-part split are refused.
   task test_cover_directed();
     hd_tb_job   base_jobs[$];
     hd_tb_image images[$];
@@ -975,6 +975,12 @@ class hd_tb_tests;
     images.push_back(env.gen.make_image(job, IMG_NOISE));
 
     job = lossless_job("cover_mct_one_comp", 1, 8, 0, 1, 3, 3);
+    job.mct = 1;
+    one_tile(job, 0, 0, 8, 8);
+    base_jobs.push_back(job);
+    images.push_back(env.gen.make_image(job, IMG_NOISE));
+
+    job = lossless_job("cover_mct_two_comps", 2, 8, 0, 1, 3, 3);
     job.mct = 1;
     one_tile(job, 0, 0, 8, 8);
     base_jobs.push_back(job);
