@@ -1449,8 +1449,10 @@ class hd_tb_tests;
     end
   endtask
 
-  // Progress with the first clock each stage has seen of every tile, so a
-  // run stopped by the watchdog still shows where its tiles were
+  // Progress with the first clock each stage has seen of every tile, and
+  // the last of the rate and packet stages, so a run stopped by the watchdog
+  // still shows where its tiles were and whether a long rate stage still
+  // reads pass tables
   task report_progress(int tile_count);
     forever begin
       string stages = "";
@@ -1460,11 +1462,12 @@ class hd_tb_tests;
         stages = {
           stages,
           $sformatf(
-              " t%0d %0d/%0d/%0d/%0d-%0d",
+              " t%0d %0d/%0d/%0d-%0d/%0d-%0d",
               t,
               stage_first[t][STAGE_FRONT],
               stage_first[t][STAGE_CODING],
               stage_first[t][STAGE_RATE],
+              stage_last[t][STAGE_RATE],
               stage_first[t][STAGE_PACKET],
               stage_last[t][STAGE_PACKET]
           )
