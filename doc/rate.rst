@@ -502,7 +502,14 @@ The state of the parts of the stage in this build is listed below.
        the write data of the block records. Hold slack before placement is
        -0.713 ns.
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
-     - Not measured, because ``make perf`` has no such tile yet
+     - Not measured in full. ``perf_big16`` (``make perf``, one component,
+       9/7 with sixteen budgeted layers, 4,096 blocks) on commit 2f81536
+       took 5,967,703 clocks for layer 0 alone, of which 4,992,643 were
+       bisection, 501,683 fill step 1 and 456,784 fill step 2, in 30
+       sweeps. The tile's period at 1.1 cycles a sample is 1,153,434
+       clocks. The run was stopped in layer 1, more than 6.4 million
+       clocks into the stage. It was not hung, because the stage's port B
+       pass-table reads continued at every progress line of a second run
 
 6. Verification
 ===============
