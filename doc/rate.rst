@@ -507,9 +507,10 @@ The state of the parts of the stage in this build is listed below.
        took 5,967,703 clocks for layer 0 alone, of which 4,992,643 were
        bisection, 501,683 fill step 1 and 456,784 fill step 2, in 30
        sweeps. The tile's period at 1.1 cycles a sample is 1,153,434
-       clocks. The run was stopped in layer 1, more than 6.4 million
-       clocks into the stage. It was not hung, because the stage's port B
-       pass-table reads continued at every progress line of a second run
+       clocks. The run ended on the testbench's CPU-time limit in layer 1,
+       more than 7.4 million clocks into the stage. It was not hung,
+       because the stage's port B pass-table reads continued at every
+       progress line of a second run
 
 6. Verification
 ===============
