@@ -28,71 +28,21 @@ as known issues instead of failures. Each is given with its reason.
        exactly. Case 17 (ROI with bypass, style 0x05) is confirmed by
        neither decoder: ffmpeg refuses it and OpenJPEG differs in the two
        components with bypass.
-   * - ``constrained_s2``, ``small_constrained_s2`` (``make regress``)
-     - In the small build, component 0 of tile ``c2_0.t0`` (9/7 with ICT,
-       16 bits, one level, RPCL) has resolution 1 code blocks one or two
-       coefficients wide and four rows high. Each coded 30 bit-planes
-       although the bands' Mb is 17 to 20, because the lane read rows that
-       the scheduler had fetched packed (the fault that ``random_style_s2``
-       showed, now fixed). The passes overran the 58-entry pass tables, and
-       the rate and packet stages then chose different points, so
-       ``hd_t2``'s ``a_dry_sizes`` failed. Neither test was rerun with the
-       scheduler's fix. The default build's job differs (a budget of 4,528
-       bytes, five levels in component 2) and stopped on ``a_part_start``
-       in ``hd_cs``; its cause was not examined.
-   * - ``constrained_s3``
-     - The first tile (``c3_0.t0``, 9/7, ten budgeted layers in close
-       pairs) needs about 560,000 clocks and gives no status within the
-       runner's 900 s wall-clock limit on a loaded machine. Run with a CPU
-       limit of 2,400 s, it matches the model byte for byte. Its layer 0
-       reaches 182 of 191 bytes (95.3%), which is the specification's case
-       of a later budget that leaves too little room (effective budget 182
-       bytes), so it is excused.
-   * - ``constrained_s10`` (``make regress``)
-     - In tile ``c10_0.t0`` (1 x 6 samples, three 1-bit components, LRCP,
-       budgets of 33, 38 and 72 bytes) the first two layers are impossible,
-       and the third held other contributions than the model's. The encoder
-       specification now states what an impossible layer leaves for the
-       next (section 10.5), and the t2 case of this shape,
-       ``t2_impossible_layers_s63``, passes. The top-level seed was not
-       rerun on this revision.
-   * - ``constrained_s17`` (``make regress``)
-     - Tile ``c17_0.t0`` is one sample wide at an odd x, with two 15-bit 9/7
-       components. Its blocks one coefficient wide were fetched with packed
-       rows while the lane read a row a beat, so they were coded from the
-       wrong words. The scheduler now fetches such blocks one beat a row
-       (``cbsched_narrow_s21``), and the tile is 477 bytes and no longer
-       differs from the model. ffmpeg refuses the image (not implemented),
-       so the 9/7 check has no decoder result, and the test fails there.
-   * - ``constrained_s26`` (``make regress``)
-     - Image ``c26_0``, whose component 2 has blocks one or two coefficients
-       wide, passes with the scheduler's fix. The next image, ``c26_1``
-       (5/3 with RCT, 9-bit unsigned, six tiles at an unaligned origin,
-       levels 4, 1 and 4, CPRL), is refused by both decoders, by faults of
-       theirs already listed: ffmpeg misreads CPRL headers at an unaligned
-       tile origin, and OpenJPEG refuses MCT over components with different
-       level counts. A packet walk written from T.800 B.9, B.10 and B.12,
-       without the model, read all 882 headers and ended every tile-part
-       exactly. The testbench that decodes an LRCP copy with ffmpeg and an
-       MCT-cleared copy with OpenJPEG, where it passes, is not on this
-       revision.
-   * - ``constrained_s4`` to ``s9``, ``s11`` to ``s13``, ``s15``,
-       ``s16``, ``s18`` to ``s24``, ``small_constrained_s3`` to ``s5``
-       (``make regress``)
-     - Each stops at the 120 s CPU limit of its line on a loaded machine.
-       Every tile that completed before it matched the model.
-   * - Mutant M21
-     - Survives and is believed equivalent (``across`` is read only under a
-       set bit of ``down``, which is cleared in the same clock).
-       ``make equiv-M21`` proved every partition but ``product``, which abc
-       pdr had not closed after 25 minutes, so it is not a proof. The two
-       waivers are taken by M01 and M31.
-   * - Mutant M38
-     - Survives and is believed equivalent. The depth of a component beyond
-       the job's count is compared only with the main header's copy, which
-       is set by the same line. ``make equiv-M38`` proved 3,471 of 3,772
-       partitions of ``hd_ctrl_check``, none failing and the SIZ comparison
-       among them, before it was stopped after 35 minutes.
+   * - ``constrained_s10``, ``mid_constrained_s1`` (``make regress``)
+     - Each codestream matches the model, and exactly one 9/7 index is one
+       step off the double quantizer, on a coefficient within 0.002 steps
+       of a threshold. In components whose double-model error is below one
+       square LSB (``c10_2`` component 0, 130 samples, 0.877 square LSB;
+       ``c1_1`` component 0, 1,584 samples, 0.0227 square LSB) that moves
+       the PSNR by 0.483 and 0.649 dB, beyond the 0.2 dB rule, with the
+       encoder the closer to the source. The tile of ``constrained_s10``
+       with two impossible layers (``c10_0.t0``) now matches the model.
+   * - ``constrained_s20``, ``constrained_s24`` (``make regress``)
+     - Images with ROI in a bypass component and RCT over components with
+       different level counts (``c20_1``, ``c24_3``) are read correctly by
+       neither decoder. ffmpeg misdecodes ROI blocks, and OpenJPEG refuses
+       the MCT and, in the MCT-free twin, reads s planes more with the MQ
+       decoder than T.800 D.6 gives. The codestreams match the model.
    * - ``coverage_points`` (``make coverage``)
      - 126 of 127 cover point bins are hit in the CI run. The bin of one
        component with MCT (``components_mct``, one component crossed with
@@ -105,45 +55,44 @@ as known issues instead of failures. Each is given with its reason.
 The following parts of the requirements and the architecture are not built
 yet.
 
-* The packet stage's iterator in a fixed number of clocks a packet for the
-  position orders. One that finds the next position from the precinct
-  steps of the pairs in play was built and passed the t2 tests, but its
-  one-clock minimum missed 64 MHz by 19.0 ns at the slow corner
-  (``make synth U=rate``, where the commit sweep instantiates the same
-  iterator), so this revision keeps the iterator that steps by the
-  smallest precinct step. The packet stage now runs its walks as one
-  stream of steps without drains, gathers bodies and pass entries through
-  two readers with deep buffers, takes two pass entries a clock and sends
-  four segment lengths a beat. ``t2_full_tile_s13`` takes 82,222 clocks in
-  the packet stage against 93,268 before (``make test T=t2``, packet
-  datasheet, section 8).
 * The rate stage's sweeps at one block a clock across packet boundaries.
   The walker sets up the next precinct while a packet is walked and starts
   the code walk with the packet start, so a packet costs 2 clocks (coded)
-  or 3 (empty) beyond its block and band beats, against about 19 and 14
-  before. A packet is still walked twice (marking, then code), because the
-  header coder needs every inclusion mark before its first code beat, and
-  the commit sweep still walks the job's progression order through
-  ``hd_t2_iter`` at about 7 clocks more a packet, so that fill records
-  reach the packet stage in its order. On ``t2_budget_s15`` tile 0 (54
-  blocks, ``make test T=t2_budget_s15``) the rate stage takes 33,609
-  clocks against 47,058 before. Fill step 1's bound is registered over
-  five steps and adds four clocks a candidate.
+  or 3 (empty) beyond its block and band beats. A packet is still walked
+  twice (marking, then code), because the header coder needs every
+  inclusion mark before its first code beat, and each sweep still ends
+  with about 21 clocks in which the last packet's header leaves the coder.
+  The commit sweep walks the job's progression order through
+  ``hd_t2_iter``, now with a look-ahead, so that fill records reach the
+  packet stage in its order. On ``t2_budget_s15`` tile 0 (54 blocks,
+  ``make test T=t2_budget_s15``) the rate stage takes 27,591 clocks on
+  commit 2626174 against 30,099 on commit 4e54045.
 * The area reductions of ``hd_rate`` and ``hd_t2`` to their cell and flop
-  budgets (precinct geometry once a tile in a small table).
+  budgets of 90,000 cells and 15,000 flops each. ``hd_t2`` is 186,427
+  cells and 35,797 flops (``make synth U=t2`` on commit c78dff6), of which
+  the header coder takes 82,080 cells, ``hd_t2_geom``, whose precinct
+  table is held in flops, 27,859 cells, and the read-ahead's queue of 16
+  steps 8,570 cells. ``hd_rate`` is 213,914 cells and 32,981 flops
+  (section 3). Computing the precinct geometry once a tile into a small
+  RAM table is not built.
 * ``make pnr`` on a whole unit, and the gate-level run from unknown values.
 
 3. Targets Not Met or Not Measured
 ==================================
 
 * MQ busy during block coding on the lossless target tiles with 64 x 64
-  blocks is below 75%. ``perf_lossless`` on commit 0a36361, run alone, gave
-  69.0% with a tile period of 0.882 cycles a sample, and 74.4% on the older
-  commit 375fdc6 (``make perf``). It was not run on this revision. With
-  32 x 32 blocks the figure was 82.4% (``perf_cb32_lossless`` on commit
-  375fdc6). On the 9/7 target tiles with sixteen budgeted layers MQ busy
-  is 66.5% with 64 x 64 blocks on this revision, and was 71.5% with
-  32 x 32 blocks on commit cc04a5e (next item).
+  blocks is 74.1% against 75% (``perf_lossless`` of ``make perf`` on
+  commit 3bfe6f4, tile period 0.839 cycles a sample), the best of two
+  attempts (the stripe-change window load, then the four-bank coder with
+  row memories and the pass engine's step changes). Lanes take a pair in
+  94.5% of the clocks in which they hold a block, but hold none in 21.6%
+  of the lane clocks of block coding, which the block fetch over port A
+  (at least 1,024 beats for a 64 x 64 block) and the dispatch decide. It
+  was 74.4% on commit 375fdc6 and 69.0% on commit 0a36361. With 32 x 32
+  blocks the figure was 82.4% (``perf_cb32_lossless`` on commit 375fdc6).
+  On the 9/7 target tiles with sixteen budgeted layers MQ busy was 66.5%
+  with 64 x 64 blocks on commit 4e54045 and 71.5% with 32 x 32 blocks on
+  commit cc04a5e (next item).
 * The 9/7 target tiles with sixteen budgeted layers complete, match the
   model and keep every layer within its budget and at or above 97%
   (``make perf``, tiles 2 to 4). On this revision ``perf_lossy`` gives a
@@ -192,28 +141,28 @@ yet.
   89bfd15, which has a packet-stage iterator this revision leaves out),
   with MQ busy at 41.9%. The packet stage takes 2,408 clocks a tile against
   11,266 before, so the front and coding stages now set the period.
-* The lane synthesizes to 78,690 cells and 9,114 flops against a budget of
-  60,000 cells (``make synth`` on commit 375fdc6), the best of two attempts
-  (175,000 before the first and 102,431 before the second). The pass
-  engines' sample windows and bank crossbars (33,504 cells), the bank
-  decoders and summary scan (18,323), the MQ pass-length entries (6,147)
-  and the writer's beat buffer (3,818) remain.
+* The lane synthesizes to 71,784 cells and 9,037 flops against a budget of
+  60,000 cells (``make synth U=lane`` on commit 3bfe6f4), with +3.130 ns of
+  setup slack at the slow corner. The pass engines (31,732 cells, their
+  sample windows 4,108 flops), the decoders, arbiter and summary scan
+  around them (13,112), the MQ pass-length entries (6,147) and the
+  writer's beat buffer (3,818) remain.
 * The default build is 2,028,739 cells against 1.3 million (``make synth``
   on commit 375fdc6). Sixteen lanes hold 1,259,040 of them, and ``hd_rate``
   (217,910 cells) and ``hd_t2`` (200,277) are dominated by their header
   coders and precinct geometry. Single-unit runs after this revision's
   changes give 219,855 cells for ``hd_rate`` and 207,548 for ``hd_t2``
   (Hoddesdon-J2K Implementation, section 4.6).
-* Every unit but ``hd_rate`` met 64 MHz at the slow corner before
-  placement when it was last synthesized, and so did the inter-unit paths
-  of the whole encoder, timed from unit timing models (``make synth`` on
-  commit 375fdc6, Hoddesdon-J2K Implementation, section 4). On this
-  revision ``hd_dwt`` (+2.452 ns) and ``hd_quant`` (+1.834 ns) were
-  re-timed, and ``hd_t2`` gave +0.531 ns with the banked header-coder
-  memories before the packet stage's stream of walk steps and its banked
-  fill records, which were not synthesized. The margins hold no placed
+* Every unit met 64 MHz at the slow corner before placement when it was
+  last synthesized, and so did the inter-unit paths of the whole encoder,
+  timed from unit timing models on commit 375fdc6 (``make synth``,
+  Hoddesdon-J2K Implementation, section 4). The units changed since were
+  re-timed alone: ``hd_rate`` +0.724 ns (commit 2626174), ``hd_t2``
+  +1.111 ns (commit c78dff6), the lane +3.130 ns (commit 3bfe6f4),
+  ``hd_dwt`` +2.452 ns and ``hd_quant`` +1.834 ns (commit 4e54045). The
+  whole encoder was not synthesized again, and the margins hold no placed
   wires. Hold slack before placement is negative in every unit but
-  ``hd_cs`` and the arbiters (down to -0.95 ns) and is left to hold repair
+  ``hd_cs`` and the arbiters (down to -0.958 ns) and is left to hold repair
   after placement.
 * ``.ci/run`` from a clean clone on eight cores took 48.5 minutes of stages
   and 114 CPU-minutes on this revision (``make ci`` prints each stage), with
@@ -252,31 +201,27 @@ yet.
   with +2.452 ns of setup slack, 69,751 cells and 9,349 flops
   (``make synth U=dwt``). ``hd_quant`` gives +1.834 ns, 63,880 cells and
   14,967 flops.
-* ``hd_rate`` misses 64 MHz at the slow corner by 1.900 ns on this
-  revision (225,792 cells, 36,477 flops, ``make synth U=rate``), on a path
-  from a one-port 2048 x 64 bank of a contribution slot through the bank
-  select into the block records' write queue. Those macros take about
-  1.6 ns longer to read than the two-port macros they replaced, and the
-  bank select adds about 0.4 ns. A register after the bank read, or banks
-  of 1,024-word macros (about 7.3 ns against 9.0 ns, 0.29 mm² more), are
-  the candidate fixes. Fill step 1's byte bound is registered over five
-  steps, and before the one-port banks the unit met 64 MHz with +0.529 ns
-  (215,504 cells and 34,063 flops). Both are far over the 90,000 cells and
-  15,000 flops of the budget.
-* SRAM macro area is over budget (``make memories``): 57.92 mm² and 663
-  macros in the default build against 45 mm², from 78.37 mm² before. The
-  header coder's level memories are now two one-port banks a level with an
-  18-bit node word (48 bits with the trial copy), and the rate stage's
-  contribution slots, block records, fill marks and fill records are
-  one-port banks. ``hd_rate`` holds 10.12 mm² against 8 mm² (its pass
-  cache 1.97 mm² and node memories 2.91 mm² remain), and ``hd_t2`` 7.35 mm²
-  against 5 mm² (block state of 4,096 x 84 bits in two-port macros, 3.17
-  mm², and the new header queue and reader buffers). A lane holds 2.17 mm²
-  against 1.5 mm², most of it the coefficient banks of ``hd_bpc`` (eight
-  banks of 128 x 138 bits, 1.70 mm², half of each 256-word macro used).
-  Four full banks met the symbol comparisons but not the bright-pixel bound
-  of ``bpc_bright_s9`` (1,334 clocks a plane against 1,216) when they were
-  last tried. ``hd_dwt`` holds 3.70 mm² within its 4 mm².
+* ``hd_rate`` meets 64 MHz at the slow corner before placement with
+  +0.724 ns of setup slack on commit 2626174 (``make synth U=rate``), after
+  its contribution-slot and block-record banks moved to 1,024-word macros
+  and the commit sweep's record write was registered. It is 213,914 cells
+  and 32,981 flops against the budget of 90,000 cells and 15,000 flops.
+  The header coder it shares with the packet stage takes 92,352 cells and
+  12,411 flops of it, and ``hd_t2_geom``, whose precinct table is held in
+  flops, 27,859 cells and 8,031 flops. Its hold slack before placement is
+  -0.878 ns.
+* ``hd_rate`` holds 9.12 mm² of SRAM macros against its budget of 8 mm²
+  (``make memories`` on the merge of commits 2626174, c78dff6 and 9e0c2c2),
+  the best of two attempts (one-port banks, then 32-bit pass cache entries,
+  fill marks in the block record and no separate pass-count memory). The
+  header coder's node memories take 2.91 mm², the contribution slots 3.17
+  mm² and the block records 1.06 mm², and the slot and record banks use
+  1,024-word macros for timing, which costs 0.29 mm². Merging the coder's
+  levels 4 to 12 into one memory a bank would save about 0.34 mm². The
+  default build holds 42.62 mm² in 527 macros within its 45 mm², a lane
+  1.45 mm² (four coefficient banks of 256 x 138 bits and two row memories
+  of 256 x 38), ``hd_t2`` 4.50 mm² and ``hd_dwt`` 3.70 mm², each within its
+  budget.
 * The MQ stuffing rule is proved to 12 clocks from reset on this revision
   (``make formal``), and a hand run reached 15 clocks on the coder before
   its pass-length change. The induction invariants need the interval value
@@ -288,17 +233,21 @@ yet.
 The weaknesses below were found by reading, probing or testing, and are not
 fixed.
 
-* On a revision before the sixteen-layer fix, with a testbench that is not
-  on this revision, the constrained seeds s9, s11 and s22 failed the 0.2 dB
-  rule on images of 57 to 200 samples whose double-model error is below
-  4 square LSB, where one sample one step off moves the PSNR by up to 1 dB
-  (for example ``c9_0`` component 0, 67.756 dB against 66.617 dB). Their
-  codestreams matched the model.
-* ``hd_bpc`` still loses clocks where a lane holds a block and takes no
-  pair: the block fill (at least 1,024 clocks for a 64 x 64 block), the
-  summary scan (256 clocks), the plane-start load, and for blocks one group
-  wide the significance pass's own preload, which can only start after the
-  stripe's last column. These were found by reading and not measured.
+* The rate stage is slow on tiles with ROI, where blocks have many
+  passes. In ``mid_constrained_s2`` tile ``c2_0.t0`` (47 x 33, three 16-bit
+  5/3 components, ROI, one budgeted layer) it takes 1,089,819 clocks, 901,267
+  of them in 21 bisection sweeps, and the tile needs 1,178,075 clocks of
+  its 1,373,512-clock watchdog window. ``constrained_s21`` tile ``c21_3.t1``
+  (28 x 20, nine budgeted layers, ROI) takes 3,817,176 clocks in the rate
+  stage against 517,463 for ``c21_3.t0`` of the same shape. Both pass
+  (``make regress`` on commit 05ab822). The cause was not examined.
+* ``hd_bpc`` still loses 5.5% of the clocks in which a lane holds a block
+  (``perf_lossless``, commit 3bfe6f4): window loads in sparse significance
+  passes (1.8%) and the column coded after them (1.8%), the summary scan
+  (0.5%) and the clocks between blocks (0.5%). Reading the next group
+  ahead, stepping straight out of an empty group, fetching the stripe
+  summary ahead at a plane start and overlapping the summary scan with the
+  fill were found by reading and not built.
 * ``hd_quant`` still holds the stream when a component is shorter than the
   next one's set-up (under about 600 samples, 1,600 for 9/7), and narrow
   row segments are still limited by write bursts.
@@ -380,11 +329,12 @@ fixed.
 5. Checks Not Run
 =================
 
-* ``make regress`` in full, the t2 folder's regress list, and ``make perf``
-  on this revision except one ``perf_lossy`` run (section 3).
-* ``make synth`` of ``hd_t2`` and of the whole encoder on this revision.
-* ``make equiv`` to a result for M21 and M38 (both stopped before every
-  partition was proved).
+* ``make regress`` was run on commit 05ab822 for the top-level, small and
+  middle builds (78 of 81 default-build lines pass, every small-build line
+  and four of five middle-build lines), and the t2 folder's regress list on
+  commit 843cb9c (all 24 pass). The other unit folders' regress lists and
+  the merged revision were not run.
+* ``make synth`` of the whole encoder on this revision.
 * ``make pnr`` to a routed layout, and the gate-level run from unknown
   values in Icarus.
 * The ``top_mid`` folder with coverage.

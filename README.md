@@ -51,20 +51,22 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
   sixteen whole-pass trials), fill step 1's bound registered over five
   steps and the next precinct set up while a packet is walked; a pipelined
   packet header coder taking one code-block contribution a clock, with its
-  tag-tree levels in one-port banks and no per-tile node clear; all five progression orders over precincts; SOP and
-  EPH; SIZ, COD, COC, QCD, QCC, RGN, SOT, SOD and EOC with tile-header rules
-  for later tiles; tile-part split.
+  tag-tree levels in one-port banks and no per-tile node clear; all five
+  progression orders over precincts; SOP and EPH; SIZ, COD, COC, QCD, QCC,
+  RGN, SOT, SOD and EOC with tile-header rules for later tiles; tile-part
+  split.
 - Abort on AXI error responses and on request, with status entries for every
   tile in flight and resume or flush afterwards.
 - The packet stage runs its walks as one stream of steps, gathers bodies
   and pass entries through two readers with deep buffers, takes two pass
-  entries a clock and sends four segment lengths a beat, and the rate
+  entries a clock and sends four segment lengths a beat, and finds the next
+  packet of the position orders in a fixed number of clocks; the rate
   stage runs each fill trial over the one packet it changes.
 - `make memories` lists every RAM by unit with the macros the wrappers
   choose and their area against the budget.
-- Not built yet: one walk a packet in the rate stage's sweeps, the packet
-  stage's fixed-time iterator, and the rest of the memory and area
-  reductions of the lanes and the rate and packet stages.
+- Not built yet: one walk a packet in the rate stage's sweeps, the rate
+  stage's memory reduction to its budget, and the cell and flop reductions
+  of the rate and packet stages.
   `doc/known_issues.rst` lists these and every failing test.
 
 ## Repository
@@ -102,7 +104,7 @@ builds) and calls it.
 | `make pnr` | one unit through the OpenROAD flow (outside CI; not yet routed) |
 | `make memories` | every RAM and FIFO of a build by unit with depth, width, the macros chosen and their area, against the macro budget, from an elaboration of a few seconds (`B=small` or `B=mid` for the other builds; outside CI) |
 | `make widths` | the fixed-point 9/7 and ICT constant widths against the 0.2 dB rule, by `scripts/dwt_width.py` (outside CI) |
-| `make equiv` | eqy on mutant copies of the surviving mutants (outside CI) |
+| `make equiv` | SymbiYosys proofs that mutants M21 and M38 are equivalent to the design, also run first by `make mutants` |
 
 Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys,
 Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
@@ -125,32 +127,32 @@ packet-stage read, and from there to its last codestream write response.
 | Figure | Result | Make target |
 |---|---|---|
 | Steady-state tile period, lossless, 64 x 64 blocks (target at most 1.1) | 0.874 cycles a sample on commit 375fdc6, 0.882 on commit 0a36361 | `make perf` |
-| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.4% on commit 375fdc6, 69.0% on commit 0a36361, missed | `make perf` |
+| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.1% on commit 3bfe6f4 (tile period 0.839 cycles a sample), missed | `make perf` |
 | Steady-state tile period, lossless, 32 x 32 blocks (target at most 1.1) | 0.799 cycles a sample on commit 375fdc6 | `make perf` |
 | MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) on commit 375fdc6 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) on commit 375fdc6 | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 0.842 cycles a sample (165,488 clocks) on this revision, with the rate stage at 157,204 clocks a tile (0.95 of the period, target at most 0.9, missed), the packet stage at 59,516 and MQ busy 66.5% (target at least 75%, missed) | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 0.798 cycles a sample (156,907 clocks) on commit 749e0ba, with the rate stage at 140,789 clocks a tile (0.897 of the period, target at most 0.9; load 3,818, base 3,640, bisection 107,643, fill step 1 13,241, fill step 2 6,026 in 40 trials, commit 4,908 on tile 3), the packet stage at 59,582 and MQ busy 69.6% (target at least 75%, missed) | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | 2.054 cycles a sample (403,815 clocks) on commit cc04a5e, missed, set by the rate stage at 405,964 clocks a tile, MQ busy 71.5% | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.566 cycles a sample on commit 89bfd15 (a packet-stage iterator this revision leaves out), with the packet stage at 2,408 clocks a tile; 1.671 on commit 375fdc6 | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 33,609 (21,502 in bisection), against 47,058 before the look-ahead walk and 195,956 before the canonical sweeps | `make test T=t2_budget_s15` |
-| Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.869 and 0.961 | `make test T=bpc` |
+| Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.877 and 0.969 | `make test T=bpc` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults (known issues, section 1) | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets, with each fill step 1 bound checked against an exact dry run | every `t2_*` test of the CI list passes | `make test` |
 | 9/7 reconstruction against the double-precision model on the encoder's indices (rule: within 0.2 dB) | worst margin 0.033 dB (`lossy_0`, 16-bit ICT, steps a quarter LSB); 25 of 40 random tiles of that kind within the rule by `scripts/dwt_width.py --tiles 40`, missed | `make test` |
 | 9/7 and ICT constant widths against the 0.2 dB rule, precisions 1 to 16, finest steps | margin 0.198 dB with Q24 lifting and Q20 ICT constants and 12 fraction bits in the words | `make widths` |
-| SRAM macro area, default build (budget 45 mm²) | 57.92 mm² in 663 macros, over budget | `make memories` |
-| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 2.17, 10.12, 7.35 and 3.70 mm², the first three over budget | `make memories` |
-| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 78,606 with the stripe preload (commit 498b6ad), over budget; the merged lane was not synthesized | `make synth` |
+| SRAM macro area, default build (budget 45 mm²) | 42.62 mm² in 527 macros | `make memories` |
+| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 1.45, 9.12, 4.50 and 3.70 mm², `hd_rate` over budget | `make memories` |
+| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 71,784 on commit 3bfe6f4, over budget | `make synth U=lane` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 2,028,739 on commit 375fdc6, over budget | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | `hd_rate` misses by 1.900 ns on this revision (one-port slot banks); `hd_dwt` +2.452 ns and `hd_quant` +1.834 ns on this revision; the lane 2.95 ns on commit 498b6ad; 5.19 ns between units on commit 375fdc6 | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | `hd_rate` +0.724 ns on commit 2626174, `hd_t2` +1.111 ns on commit c78dff6, the lane +3.130 ns on commit 3bfe6f4, `hd_dwt` +2.452 ns and `hd_quant` +1.834 ns on commit 4e54045; 5.19 ns between units on commit 375fdc6 | `make synth` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
 | Line and branch coverage of the RTL, whole CI test list (target 90%) | 98.8% of lines, 98.0% of branches | `make coverage` |
 | Test plan cover points, whole CI test list | 126 of 127 bins, missed (one component with the automatic MCT choice) | `make coverage` |
 | CI from a clean clone, eight cores (limit 150 CPU-minutes) | 48.5 minutes of stages and 114 CPU-minutes (lint, elaboration and proofs 14, mutants 31, tests 68), with other runs on the machine | `.ci/run` |
-| Mutants | 26 of 30 killed, 2 waived, 2 survivors (M21 and M38, eqy stopped before a result) listed as known issues; M17 left the table when its line was rewritten and M40 was drawn in its place | `make mutants` |
+| Mutants | 31 rows: 27 killed, 2 proved equivalent (M21 and M38), 2 waived (M01 and M31), none surviving; M30 came back on the line that now does its job and is killed by `t2_chain_s1`, and M17 left the table when its line was rewritten, with M40 drawn in its place | `make mutants` on commit dde9893 |
 
 ## Known issues
 
