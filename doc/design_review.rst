@@ -86,8 +86,11 @@ has not been run, is open, and the known-issues list carries it.
      - On-chip pass cache of 4,096 entries read four a clock, and three
        tile slots.
      - ``perf_lossy`` in ``make perf`` on the target tiles with 9/7 and
-       sixteen layers, stopped on commit c98c4fb with its first tile still
-       in the rate stage (known-issues list, section 3).
+       sixteen layers completes with the rate stage at 140,789 clocks a
+       tile against a 156,907-clock period (commit 749e0ba). The
+       sixteen-layer tiles of ``constrained_s4``, ``s6``, ``s13``, ``s19``,
+       ``s23``, ``s24`` and ``constrained_big_s2`` complete in
+       ``make regress`` (commit 05ab822).
    * - R7
      - The MQ coder idles while a sparse significance pass scans every
        column of a plane.
@@ -122,7 +125,10 @@ has not been run, is open, and the known-issues list carries it.
        origin. With ty0 = 100 and 64-sample precincts, the precincts at
        128, 192 and 256 are never emitted.
      - medium
-     - After the origin, positions step to the next multiple of the step.
+     - After the origin, rows and columns move to the next multiple of the
+       smallest precinct step of the pairs in play (the pairs that start
+       the row, for columns), so every precinct of an unaligned tile is
+       visited and no position without a precinct is.
      - ``t2_position_s9`` (every order from unaligned origins against the
        T2 model); ``model_ffmpeg_r10_rpcl``, ``_pcrl`` and ``_cprl``.
    * - S1
@@ -197,10 +203,11 @@ has not been run, is open, and the known-issues list carries it.
        steps, every sweep counted, and the 1,024 x 1,024 case reported
        rather than held to the target.
      - Built: a pass cache of 8,192 entries in four banks and the commit
-       sweep after the fill steps. ``perf_cb32`` and ``perf_lossy`` in
-       ``make perf`` were stopped on commit c98c4fb with their first tile
-       still in the rate stage, and the 1,024 x 1,024 figure was not
-       measured.
+       sweep after the fill steps. ``perf_cb32`` in ``make perf`` completes
+       with its period set by the rate stage, over the target (known-issues
+       list, section 3). ``perf_big16`` in ``make perf`` measures 5,967,703
+       rate clocks for layer 0 of the 1,024 x 1,024 tile on commit 2f81536
+       and does not finish within its CPU limit, so the case is open.
    * - T2
      - Fill against a layer's own budget. With 18 packets of 9 empty bytes
        and budgets of 10,000 and 10,100, layer 1 filled to about 10,000

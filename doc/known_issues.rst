@@ -43,6 +43,11 @@ as known issues instead of failures. Each is given with its reason.
        neither decoder. ffmpeg misdecodes ROI blocks, and OpenJPEG refuses
        the MCT and, in the MCT-free twin, reads s planes more with the MQ
        decoder than T.800 D.6 gives. The codestreams match the model.
+   * - ``perf_big16`` (``make perf``)
+     - The rate stage takes 5,967,703 clocks for layer 0 of the 1,024 x
+       1,024 tile of 16 x 16 blocks (9/7, sixteen budgeted layers), and the
+       run ends on the testbench's 3,600 s CPU limit in layer 1. The figure
+       is reported only (section 3).
    * - ``coverage_points`` (``make coverage``)
      - 126 of 127 cover point bins are hit in the CI run. The bin of one
        component with MCT (``components_mct``, one component crossed with
@@ -81,8 +86,9 @@ yet.
 ==================================
 
 * MQ busy during block coding on the lossless target tiles with 64 x 64
-  blocks is 74.1% against 75% (``perf_lossless`` of ``make perf`` on
-  commit 3bfe6f4, tile period 0.839 cycles a sample), the best of two
+  blocks is 74.2% against 75% (``perf_lossless`` of ``make perf`` on
+  commit 749e0ba, tile period 0.839 cycles a sample, and 74.1% on the
+  lane's own commit 3bfe6f4), the best of two
   attempts (the stripe-change window load, then the four-bank coder with
   row memories and the pass engine's step changes). Lanes take a pair in
   94.5% of the clocks in which they hold a block, but hold none in 21.6%
@@ -95,52 +101,68 @@ yet.
   commit cc04a5e (next item).
 * The 9/7 target tiles with sixteen budgeted layers complete, match the
   model and keep every layer within its budget and at or above 97%
-  (``make perf``, tiles 2 to 4). On this revision ``perf_lossy`` gives a
-  tile period of 165,488 clocks (0.842 cycles a sample) with the rate stage
-  at 157,204 clocks a tile, which is 0.80 of the tile's 196,608 samples but
-  0.95 of the measured period, so the rate stage is within one sample a
-  clock but above 0.9 of the period it nearly sets. Bisection is 76% of it
-  (about 119,500 clocks in 256 sweeps), and the packet stage takes 59,516
-  clocks a tile. MQ busy is 66.5%. The other runs below were made on
-  commit cc04a5e, which has the sixteen-layer fix but not this revision's
-  look-ahead rate walk, one-port memory banks or packet-stage stream.
+  (``make perf``, tiles 2 to 4). With 64 x 64 blocks ``perf_lossy`` meets
+  both targets on commit 749e0ba: a tile period of 156,907 clocks (0.798
+  cycles a sample), set by the front stage, with the rate stage at 140,789
+  clocks a tile, 0.897 of the period. With 32 x 32 blocks ``perf_cb32``
+  misses the 1.1 cycles a sample, the best of two attempts (the look-ahead
+  walk and one-port banks, then the shorter sweep start and drain): its
+  period is set by the rate stage, in which bisection takes about 78% of
+  the clocks. MQ busy is below 75% on both. The table gives each run.
 
   .. list-table::
      :header-rows: 1
 
-     * - Run
+     * - Run, commit
        - Tile period (clocks)
        - Cycles a sample (target at most 1.1)
        - Rate stage a tile
        - Packet stage a tile
-     * - ``perf_lossy`` (64 x 64 blocks), this revision
+       - MQ busy
+     * - ``perf_lossy``, 749e0ba
+       - 156,907
+       - 0.798
+       - 140,789
+       - 59,582
+       - 69.6%
+     * - ``perf_lossy``, 4e54045
        - 165,488
        - 0.842
        - 157,204
        - 59,516
-     * - ``perf_lossy`` (64 x 64 blocks), cc04a5e
-       - 206,216
-       - 1.049
-       - 206,125
-       - 168,219
-     * - ``perf_cb32`` (32 x 32 blocks), cc04a5e
-       - 403,815
-       - 2.054, missed
-       - 405,964
-       - 305,791
-     * - ``perf_small_lossy`` (64 x 64 tiles, reported only), cc04a5e
-       - 166,829
-       - 13.58
-       - 167,170
-       - 85,180
+       - 66.5%
+     * - ``perf_cb32``, 749e0ba
+       - CB32_PERIOD
+       - CB32_CPS, missed
+       - CB32_RATE
+       - CB32_PACKET
+       - CB32_MQ
+     * - ``perf_cb32``, 2f81536 (4e54045 with the large-tile case)
+       - 364,832
+       - 1.856, missed
+       - 365,004
+       - 121,506
+       - 73.3%
+     * - ``perf_small_lossy`` (64 x 64 tiles, reported only), 2f81536
+       - not measured, stopped after tile 0
+       -
+       - 118,489 (tile 0)
+       - 40,387 (tile 0)
+       -
 
-  The rate stage's clocks on a 1,024 x 1,024 tile of 16 x 16 blocks were
-  not measured.
-* Back-to-back 64 x 64 three-component lossless tiles run at 1.566 cycles
-  a sample (19,242 clocks a tile, ``make perf``, ``perf_small``, on commit
-  89bfd15, which has a packet-stage iterator this revision leaves out),
-  with MQ busy at 41.9%. The packet stage takes 2,408 clocks a tile against
-  11,266 before, so the front and coding stages now set the period.
+  The rate stage of ``perf_big16``, one 1,024 x 1,024 tile of 16 x 16
+  blocks (9/7, sixteen budgeted layers, 4,096 blocks, reported only), took
+  5,967,703 clocks for layer 0 on commit 2f81536, and the run ended on the
+  testbench's 3,600 s CPU limit in layer 1, so the tile's figure was not
+  measured. At that cost a layer the tile would need about 95 million
+  clocks (an estimate).
+* Back-to-back 64 x 64 three-component lossless tiles run at 1.562 cycles
+  a sample (19,199 clocks a tile, ``perf_small`` on commit 749e0ba), with
+  MQ busy at 42.5% and the packet stage at 2,418 clocks a tile, so the
+  front and coding stages set the period. The lossless target tiles run at
+  0.839 cycles a sample with 64 x 64 blocks (``perf_lossless``, 749e0ba)
+  and at 0.794 with 32 x 32 blocks (``perf_cb32_lossless`` on commit
+  2f81536, MQ busy 83.4%).
 * The lane synthesizes to 71,784 cells and 9,037 flops against a budget of
   60,000 cells (``make synth U=lane`` on commit 3bfe6f4), with +3.130 ns of
   setup slack at the slow corner. The pass engines (31,732 cells, their
@@ -335,6 +357,8 @@ fixed.
   commit 843cb9c (all 24 pass). The other unit folders' regress lists and
   the merged revision were not run.
 * ``make synth`` of the whole encoder on this revision.
+* ``make perf`` as one run. Its cases were run one by one, and
+  ``perf_small_lossy`` was stopped after its first tile (section 3).
 * ``make pnr`` to a routed layout, and the gate-level run from unknown
   values in Icarus.
 * The ``top_mid`` folder with coverage.

@@ -98,7 +98,7 @@ builds) and calls it.
 | `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, prints line and branch coverage of the RTL by unit and the cover points, and fails under 90% or on a missed cover point bin unless `dv/known_failures.list` names it |
 | `make formal` | SymbiYosys proofs of `dv/formal/*.sby` |
 | `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test, up to four at a time and never more than `JOBS` |
-| `make perf` | the target-tile figures (lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks) and back-to-back 64x64 tiles, lossless and 9/7 (outside CI) |
+| `make perf` | the target-tile figures (lossless with one layer, 9/7 with sixteen budgeted layers, 32x32 blocks), back-to-back 64x64 tiles, lossless and 9/7, and one 1,024 x 1,024 tile of 16x16 blocks (outside CI) |
 | `make regress` | the `regress.list` of every folder: longer top-level seed lists, top-level tests whose cases a CI test covers, the smoke cases and the middle build (outside CI) |
 | `make synth` | Yosys and OpenSTA per unit with sub-unit sizes and the memory table, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
 | `make pnr` | one unit through the OpenROAD flow (outside CI; not yet routed) |
@@ -114,28 +114,28 @@ Python 3 with NumPy, ffmpeg and OpenJPEG's `opj_decompress` are needed.
 The target-tile figures come from testbench-made 256 x 256 three-component
 12-bit tiles (smooth fields with noise), five levels and a 100-cycle read
 latency, four tiles a run, with the tile period taken over tiles 2 to 4.
-Of the `make perf` cases only `perf_lossy` was run on this revision, so
-every other row names the commit it was measured on. 375fdc6 came before the packet stage's read-ahead, the
-rate stage's canonical sweeps and bounded fill steps and the coder's stripe
-preload. cc04a5e has those and the sixteen-layer fix, but not this
-revision's look-ahead rate walk, one-port memory banks or packet-stage
-stream. The 5/3 tiles
-average 10.9 context-decision pairs a sample and the 9/7 tiles 10.1. The
-rate and packet clocks run from a tile's first pass-table read to its first
-packet-stage read, and from there to its last codestream write response.
+Each row names the commit it was measured on. 749e0ba holds the RTL of
+this revision, and 2f81536 the RTL of the previous one with the large-tile
+case added to the testbench. 375fdc6 came before the packet stage's
+read-ahead, the rate stage's canonical sweeps and bounded fill steps and
+the coder's stripe preload. The 5/3 tiles average 10.9 context-decision
+pairs a sample and the 9/7 tiles 10.1. The rate and packet clocks run from
+a tile's first pass-table read to its first packet-stage read, and from
+there to its last codestream write response.
 
 | Figure | Result | Make target |
 |---|---|---|
-| Steady-state tile period, lossless, 64 x 64 blocks (target at most 1.1) | 0.874 cycles a sample on commit 375fdc6, 0.882 on commit 0a36361 | `make perf` |
-| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.1% on commit 3bfe6f4 (tile period 0.839 cycles a sample), missed | `make perf` |
-| Steady-state tile period, lossless, 32 x 32 blocks (target at most 1.1) | 0.799 cycles a sample on commit 375fdc6 | `make perf` |
-| MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 82.4% on commit 375fdc6 | `make perf` |
-| Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 12,890 and 82,038 (0.066 and 0.417 a sample) on commit 375fdc6 | `make perf` |
-| Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 25,112 and 105,327 (0.128 and 0.536 a sample) on commit 375fdc6 | `make perf` |
+| Steady-state tile period, lossless, 64 x 64 blocks (target at most 1.1) | 0.839 cycles a sample on commit 749e0ba, 0.906 on commit 2f81536 | `make perf` |
+| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.2% on commit 749e0ba, missed | `make perf` |
+| Steady-state tile period, lossless, 32 x 32 blocks (target at most 1.1) | 0.794 cycles a sample on commit 2f81536, 0.799 on commit 375fdc6 | `make perf` |
+| MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 83.4% on commit 2f81536 | `make perf` |
+| Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 4,903 and 19,313 (0.025 and 0.098 a sample) on commit 749e0ba | `make perf` |
+| Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 18,965 and 21,905 (0.096 and 0.111 a sample) on commit 2f81536 | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 0.798 cycles a sample (156,907 clocks) on commit 749e0ba, with the rate stage at 140,789 clocks a tile (0.897 of the period, target at most 0.9; load 3,818, base 3,640, bisection 107,643, fill step 1 13,241, fill step 2 6,026 in 40 trials, commit 4,908 on tile 3), the packet stage at 59,582 and MQ busy 69.6% (target at least 75%, missed) | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | 2.054 cycles a sample (403,815 clocks) on commit cc04a5e, missed, set by the rate stage at 405,964 clocks a tile, MQ busy 71.5% | `make perf` |
-| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.566 cycles a sample on commit 89bfd15 (a packet-stage iterator this revision leaves out), with the packet stage at 2,408 clocks a tile; 1.671 on commit 375fdc6 | `make perf` |
-| Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 33,609 (21,502 in bisection), against 47,058 before the look-ahead walk and 195,956 before the canonical sweeps | `make test T=t2_budget_s15` |
+| Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.562 cycles a sample on commit 749e0ba, with the packet stage at 2,418 clocks a tile and MQ busy 42.5% | `make perf` |
+| Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 27,591 (20,520 in bisection) on commit 2626174, against 30,099 on commit 4e54045 | `make test T=t2_budget_s15` |
+| Rate stage clocks, one 1,024 x 1,024 one-component tile of 16 x 16 blocks, 9/7 with sixteen budgeted layers (reported only) | 5,967,703 clocks for layer 0 on commit 2f81536; the run ends on the testbench's CPU limit in layer 1, so the tile was not measured | `make perf` (`perf_big16`) |
 | Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.877 and 0.969 | `make test T=bpc` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except three listed ffmpeg faults (known issues, section 1) | `make test` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets, with each fill step 1 bound checked against an exact dry run | every `t2_*` test of the CI list passes | `make test` |
