@@ -108,7 +108,8 @@ yet.
   misses the 1.1 cycles a sample, the best of two attempts (the look-ahead
   walk and one-port banks, then the shorter sweep start and drain): its
   period is set by the rate stage, in which bisection takes about 78% of
-  the clocks. MQ busy is below 75% on both. The table gives each run.
+  the clocks (250,752 of 322,742 on tile 3 of the 749e0ba run). MQ busy is
+  below 75% on both. The table gives each run.
 
   .. list-table::
      :header-rows: 1
@@ -132,11 +133,11 @@ yet.
        - 59,516
        - 66.5%
      * - ``perf_cb32``, 749e0ba
-       - CB32_PERIOD
-       - CB32_CPS, missed
-       - CB32_RATE
-       - CB32_PACKET
-       - CB32_MQ
+       - 323,138
+       - 1.644, missed
+       - 323,373
+       - 121,726
+       - 74.0%
      * - ``perf_cb32``, 2f81536 (4e54045 with the large-tile case)
        - 364,832
        - 1.856, missed

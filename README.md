@@ -132,7 +132,7 @@ there to its last codestream write response.
 | Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 4,903 and 19,313 (0.025 and 0.098 a sample) on commit 749e0ba | `make perf` |
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 18,965 and 21,905 (0.096 and 0.111 a sample) on commit 2f81536 | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 0.798 cycles a sample (156,907 clocks) on commit 749e0ba, with the rate stage at 140,789 clocks a tile (0.897 of the period, target at most 0.9; load 3,818, base 3,640, bisection 107,643, fill step 1 13,241, fill step 2 6,026 in 40 trials, commit 4,908 on tile 3), the packet stage at 59,582 and MQ busy 69.6% (target at least 75%, missed) | `make perf` |
-| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | 2.054 cycles a sample (403,815 clocks) on commit cc04a5e, missed, set by the rate stage at 405,964 clocks a tile, MQ busy 71.5% | `make perf` |
+| Steady-state tile period, 9/7 with sixteen budgeted layers, 32 x 32 blocks (target at most 1.1) | 1.644 cycles a sample (323,138 clocks) on commit 749e0ba, missed, set by the rate stage at 323,373 clocks a tile (bisection 250,752 on tile 3), packet stage 121,726, MQ busy 74.0%; 1.856 on commit 2f81536 and 2.054 on commit cc04a5e | `make perf` |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.562 cycles a sample on commit 749e0ba, with the packet stage at 2,418 clocks a tile and MQ busy 42.5% | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 27,591 (20,520 in bisection) on commit 2626174, against 30,099 on commit 4e54045 | `make test T=t2_budget_s15` |
 | Rate stage clocks, one 1,024 x 1,024 one-component tile of 16 x 16 blocks, 9/7 with sixteen budgeted layers (reported only) | 5,967,703 clocks for layer 0 on commit 2f81536; the run ends on the testbench's CPU limit in layer 1, so the tile was not measured | `make perf` (`perf_big16`) |
