@@ -48,11 +48,6 @@ as known issues instead of failures. Each is given with its reason.
        1,024 tile of 16 x 16 blocks (9/7, sixteen budgeted layers), and the
        run ends on the testbench's 3,600 s CPU limit in layer 1. The figure
        is reported only (section 3).
-   * - ``coverage_points`` (``make coverage``)
-     - 126 of 127 cover point bins are hit in the CI run. The bin of one
-       component with MCT (``components_mct``, one component crossed with
-       the automatic MCT choice) is missed: ``cover_directed`` holds a job
-       for it, but that job does not reach the bin.
 
 2. Features Not Built
 =====================
@@ -187,11 +182,12 @@ yet.
   wires. Hold slack before placement is negative in every unit but
   ``hd_cs`` and the arbiters (down to -0.958 ns) and is left to hold repair
   after placement.
-* ``.ci/run`` from a clean clone on eight cores took 48.5 minutes of stages
-  and 114 CPU-minutes on this revision (``make ci`` prints each stage), with
-  other runs on the machine: lint, elaboration and proofs 14 CPU-minutes,
-  mutants 31, tests 68 and the coverage report under one, within the 150
-  CPU-minute limit. It was not run on two cores.
+* ``.ci/run`` from a clean clone on eight cores took 25.5 minutes of stages
+  and 103 CPU-minutes on this revision (``make ci`` prints each stage), with
+  other runs on the machine: lint, elaboration and proofs 13 CPU-minutes,
+  mutants with their two equivalence proofs 26, tests 64 and the coverage
+  report under one, within the 150 CPU-minute limit. It was not run on two
+  cores.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.

@@ -150,9 +150,9 @@ there to its last codestream write response.
 | MQ interval register invariant | proved (PDR) | `make formal` |
 | MQ stuffing rule | bounded proof, 12 clocks | `make formal` |
 | Line and branch coverage of the RTL, whole CI test list (target 90%) | 98.8% of lines, 98.0% of branches | `make coverage` |
-| Test plan cover points, whole CI test list | 126 of 127 bins, missed (one component with the automatic MCT choice) | `make coverage` |
-| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 48.5 minutes of stages and 114 CPU-minutes (lint, elaboration and proofs 14, mutants 31, tests 68), with other runs on the machine | `.ci/run` |
-| Mutants | 31 rows: 27 killed, 2 proved equivalent (M21 and M38), 2 waived (M01 and M31), none surviving; M30 came back on the line that now does its job and is killed by `t2_chain_s1`, and M17 left the table when its line was rewritten, with M40 drawn in its place | `make mutants` on commit dde9893 |
+| Test plan cover points, whole CI test list | 127 of 127 bins | `make coverage` |
+| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 25.5 minutes of stages and 103 CPU-minutes (lint, elaboration and proofs 13, mutants 26, tests 64), with other runs on the machine | `.ci/run` |
+| Mutants | 31 rows: 27 killed, 2 proved equivalent (M21 and M38, `make equiv`), 2 waived (M01 and M31), none surviving; M30 came back on the line that now does its job and is killed by `t2_chain_s1`, and M17 left the table when its line was rewritten, with M40 drawn in its place | `make mutants` |
 
 ## Known issues
 
