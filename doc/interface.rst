@@ -41,7 +41,9 @@ listed below.
      - in
      - 4
      - Write strobes; a register write with a partial strobe updates only
-       the enabled bytes
+       the enabled bytes. Command bits (``CTRL``, ``PERF_CTRL``) and W1C
+       clears act only through enabled bytes, and ``SUBMIT`` and
+       ``STAT_POP`` act on any write whatever its strobes
    * - ``pprot``
      - in
      - 3
@@ -53,7 +55,8 @@ listed below.
    * - ``irq``
      - out
      - 1
-     - Level interrupt, high while any enabled cause is pending
+     - Level interrupt driven from a flop, high from the clock after an
+       enabled cause is pending
    * - ``a_*``
      - out/in
      - AXI4
@@ -118,7 +121,8 @@ block exists.
 ===============
 
 Registers are 32 bits wide and word aligned. A read of an unmapped address
-returns zero with ``pslverr`` low. A write to an unmapped or read-only address
+returns zero with ``pslverr`` low. A read of a write-only register returns
+zero and has no effect. A write to an unmapped or read-only address
 is ignored with ``pslverr`` low. The map is listed below; the C header
 ``sw/hd_regs.h`` carries the same offsets and fields.
 
@@ -304,8 +308,8 @@ bits read as zero.
      - Flags of a completed tile, or the refusal reason of a refused one
 
 A cause bit of ``IRQ_STATUS`` is set by its event whether or not it is
-enabled, and ``irq`` is the OR of the causes that are both pending and
-enabled. Several causes can be set in the same clock. A write of one clears a
+enabled. ``irq`` is registered: it holds the OR of the causes that were
+both pending and enabled in the clock before. Several causes can be set in the same clock. A write of one clears a
 cause, and a cause whose event happens in the same clock as the clearing write
 stays set.
 
@@ -345,7 +349,7 @@ Reference-grid values are 32-bit unsigned.
      - Output address of this tile's bytes, 16-byte aligned
    * - 12
      - ``OUT_CAP``
-     - Output capacity in bytes
+     - Output capacity in bytes; ``OUT_ADDR + OUT_CAP`` must not exceed 2^32
    * - 13
      - ``ROI_ENABLE``
      - 3:0 enables of the four ROI rectangles
@@ -364,7 +368,8 @@ Reference-grid values are 32-bit unsigned.
        15:12 xcb, 19:16 ycb, 25:20 code-block style, 30:28 guard bits
    * - 41 + 16 *c*
      - ``COMP_c_BASE``
-     - Source base address of component *c*, 2-byte aligned
+     - Source base address of component *c*, 2-byte aligned; every source
+       sample of the tile must lie below 2^32
    * - 42 + 16 *c*
      - ``COMP_c_STRIDE``
      - Source line stride in bytes, even
@@ -407,7 +412,7 @@ when it lies in any enabled rectangle after the rectangle is mapped to the
 subband as the encoder specification describes.
 
 The legal range of every field and the refusal rules are given in the encoder
-specification, section 10. A refused descriptor produces a status entry with
+specification, section 13. A refused descriptor produces a status entry with
 result ``REFUSED`` and no output bytes.
 
 5. Queue, Status and Interrupt
@@ -497,7 +502,8 @@ response, so the bytes are in memory when software sees the entry.
 
 The work area starts at ``WORK_BASE`` and holds three tile slots of
 ``SLOT_SIZE`` bytes each, slot *n* at ``WORK_BASE + n * SLOT_SIZE``. Slots are
-used in turn. A slot holds the tile's coefficients, one code-byte area per
+used in turn. After a reset the first tile takes slot 0, and the rotation goes
+on unchanged across aborts and ``WORK_BASE`` writes. A slot holds the tile's coefficients, one code-byte area per
 code block and one pass table per code block, laid out as the encoder
 specification, section 9, gives it. A descriptor whose layout does not fit in
 ``SLOT_SIZE`` is refused.
@@ -661,7 +667,7 @@ The events below end or mark one tile only, and every other tile goes on.
      - ``REFUSED`` with the reason in ``FLAGS``, no bytes and no AXI
        transaction, written as soon as validation ends and the status
        queue has room. Refusal reasons are those of the encoder
-       specification, section 10, and every reason behaves alike.
+       specification, section 13, and every reason behaves alike.
 
 8.4 Resume and flush
 --------------------
@@ -760,7 +766,8 @@ The encoder obeys the following rules, which the memory system may rely on.
 * ``ARVALID`` is raised only when the client has room for the whole burst,
   so ``RREADY`` is high whenever ``RVALID`` is high.
 * ``AWVALID`` is raised only when the whole burst's data is buffered, and the
-  W beats follow the AW in the order of the AWs. ``WVALID`` never waits for a
+  W beats come in the order of the AWs and may be sent before their AW is
+  accepted. ``WVALID`` never waits for a
   read. ``BREADY`` is always high.
 * Responses with different IDs may return in any order. Responses with one
   ID must return in issue order, as AXI4 requires.
@@ -797,9 +804,10 @@ follows from the registered cause bits one clock later.
    * - ``STAT_POP`` while the status queue is empty
      - ``pslverr``; nothing changes
    * - ``STAT_POP`` in the clock in which a status entry is written
-     - Both happen. The pop removes the old head, or the new entry if the
-       queue was empty, in which case that entry is never read but still
-       raises its causes and counts in ``PERF_TILES``
+     - Both happen, and the pop ends with ``pslverr`` low. The pop removes
+       the old head, or the new entry if the queue was empty, in which case
+       that entry is never read but still raises its causes and counts in
+       ``PERF_TILES``
    * - Read of a ``STAT_*`` or ``STATE`` register in the clock in which a
        status entry is written
      - The value is taken in the setup clock of the access, so an entry
