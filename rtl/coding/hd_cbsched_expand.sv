@@ -78,9 +78,9 @@ module hd_cbsched_expand
 
   assign grid_top = ((band_box_q.y0 >> ycb_clip) + 32'(block_row)) << ycb_clip;
   assign row_top = max32(band_box_q.y0, grid_top);
-  assign row_bottom = min32(band_box_q.y1, grid_top + (32'd1 << ycb_clip));
+  assign row_bottom = cell_end(grid_top, 4'(ycb_clip), band_box_q.y1);
   assign block_left = max32(band_box_q.x0, grid_left);
-  assign block_right = min32(band_box_q.x1, grid_left + (32'd1 << xcb_clip));
+  assign block_right = cell_end(grid_left, 4'(xcb_clip), band_box_q.x1);
   assign block_width = 7'(block_right - block_left);
   assign emit = (expand_state == EXPAND_BLOCKS) && emit_ready;
 

@@ -129,4 +129,13 @@ package hd_geom_pkg;
     return ceil_shift(hi, 5'(exp)) - (lo >> exp);
   endfunction
 
+  // min(cell_start + 2^exp, limit). The last cell of the grid ends at 2^32,
+  // so its end is formed in 33 bits.
+  function automatic logic [31:0] cell_end(input logic [31:0] cell_start, input logic [3:0] exp,
+                                           input logic [31:0] limit);
+    logic [32:0] end_value;
+    end_value = 33'(cell_start) + (33'd1 << exp);
+    return (end_value < 33'(limit)) ? 32'(end_value) : limit;
+  endfunction
+
 endpackage

@@ -30,6 +30,8 @@ module tb_cbsched #(
   int          expect_overlap = 0;
   int          big_blocks = 0;
   int          narrow = 0;
+  int          grid_top = 0;
+  int          far = 0;
   longint      cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -72,10 +74,10 @@ module tb_cbsched #(
     int res;
     int band;
     int nb;
-    int x0;
-    int y0;
-    int x1;
-    int y1;
+    longint x0;
+    longint y0;
+    longint x1;
+    longint y1;
     int xcb;
     int ycb;
     int across;
@@ -98,21 +100,25 @@ module tb_cbsched #(
     bit              area;
   } tile_t;
 
-  function automatic int ceil_pow2(longint value, int shift);
-    return int'((value + (longint'(1) << shift) - 1) >>> shift);
+  function automatic longint ceil_pow2(longint value, int shift);
+    return (value + (longint'(1) << shift) - 1) >>> shift;
   endfunction
 
-  function automatic int floor_pow2(longint value, int shift);
-    return int'(value >>> shift);
+  function automatic longint floor_pow2(longint value, int shift);
+    return value >>> shift;
   endfunction
 
-  function automatic int min_int(int a, int b);
+  function automatic longint min_int(longint a, longint b);
     return (a < b) ? a : b;
   endfunction
 
-  function automatic int max_int(int a, int b);
+  function automatic longint max_int(longint a, longint b);
     return (a > b) ? a : b;
   endfunction
+
+  // blocks whose grid cell ends at 2^32, in x and in y
+  int top_cells_x = 0;
+  int top_cells_y = 0;
 
   function automatic void build_tile(ref tile_t tile);
     int first = 0;
@@ -137,10 +143,10 @@ module tb_cbsched #(
           bd.x1     = ceil_pow2(longint'(tile.job.tx1) - xo, nb);
           bd.y0     = ceil_pow2(longint'(tile.job.ty0) - yo, nb);
           bd.y1     = ceil_pow2(longint'(tile.job.ty1) - yo, nb);
-          bd.xcb    = min_int(cfg.xcb, (r == 0) ? ppx : ppx - 1);
-          bd.ycb    = min_int(cfg.ycb, (r == 0) ? ppy : ppy - 1);
-          bd.across = ceil_pow2(bd.x1, bd.xcb) - floor_pow2(bd.x0, bd.xcb);
-          bd.down   = ceil_pow2(bd.y1, bd.ycb) - floor_pow2(bd.y0, bd.ycb);
+          bd.xcb    = int'(min_int(cfg.xcb, (r == 0) ? ppx : ppx - 1));
+          bd.ycb    = int'(min_int(cfg.ycb, (r == 0) ? ppy : ppy - 1));
+          bd.across = int'(ceil_pow2(bd.x1, bd.xcb) - floor_pow2(bd.x0, bd.xcb));
+          bd.down   = int'(ceil_pow2(bd.y1, bd.ycb) - floor_pow2(bd.y0, bd.ycb));
           if (bd.x1 <= bd.x0 || bd.y1 <= bd.y0) begin
             bd.across = 0;
             bd.down   = 0;
@@ -151,10 +157,14 @@ module tb_cbsched #(
             for (int bc = 0; bc < bd.across; bc++) begin
               hd_blk_t blk = '0;
               int      k = first + br * bd.across + bc;
-              int      left = max_int(bd.x0, (floor_pow2(bd.x0, bd.xcb) + bc) << bd.xcb);
-              int      right = min_int(bd.x1, (floor_pow2(bd.x0, bd.xcb) + bc + 1) << bd.xcb);
-              int      top = max_int(bd.y0, (floor_pow2(bd.y0, bd.ycb) + br) << bd.ycb);
-              int      bottom = min_int(bd.y1, (floor_pow2(bd.y0, bd.ycb) + br + 1) << bd.ycb);
+              longint  cell_right = (floor_pow2(bd.x0, bd.xcb) + bc + 1) << bd.xcb;
+              longint  cell_bottom = (floor_pow2(bd.y0, bd.ycb) + br + 1) << bd.ycb;
+              longint  left = max_int(bd.x0, (floor_pow2(bd.x0, bd.xcb) + bc) << bd.xcb);
+              longint  right = min_int(bd.x1, cell_right);
+              longint  top = max_int(bd.y0, (floor_pow2(bd.y0, bd.ycb) + br) << bd.ycb);
+              longint  bottom = min_int(bd.y1, cell_bottom);
+              if (cell_right == longint'(1) << 32) top_cells_x++;
+              if (cell_bottom == longint'(1) << 32) top_cells_y++;
               blk.slot           = tile.tok.slot;
               blk.seq            = tile.tok.seq;
               blk.index          = BLOCK_W'(k);
@@ -212,6 +222,23 @@ module tb_cbsched #(
     t.job.ty0   = $urandom_range(0, 300);
     t.job.tx1   = t.job.tx0 + side_x;
     t.job.ty1   = t.job.ty0 + side_y;
+    // Tiles ending in the last cells of the grid, or anywhere on it
+    if (grid_top[0]) begin
+      t.job.tx1 = 32'hFFFF_FFFF - 32'($urandom_range(0, 8));
+      t.job.tx0 = t.job.tx1 - 32'(side_x);
+    end
+    if (grid_top[1]) begin
+      t.job.ty1 = 32'hFFFF_FFFF - 32'($urandom_range(0, 8));
+      t.job.ty0 = t.job.ty1 - 32'(side_y);
+    end
+    if (far != 0) begin
+      t.job.tx0 = $urandom_range(0, 32'hFFFF_FFFF - 32'(side_x));
+      t.job.ty0 = $urandom_range(0, 32'hFFFF_FFFF - 32'(side_y));
+      if ($urandom_range(0, 3) == 0) t.job.tx0 = 32'hFFFF_FFFF - 32'($urandom_range(side_x, 200));
+      if ($urandom_range(0, 3) == 0) t.job.ty0 = 32'hFFFF_FFFF - 32'($urandom_range(side_y, 200));
+      t.job.tx1 = t.job.tx0 + 32'(side_x);
+      t.job.ty1 = t.job.ty0 + 32'(side_y);
+    end
     if (narrow != 0) begin
       t.job.ncomp = 3'(COMPS_MAX);
       t.job.mct   = 1'b0;
@@ -235,6 +262,9 @@ module tb_cbsched #(
         int ppy = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : 15;
         cfg.precincts[r] = {4'(ppy), 4'(ppx)};
       end
+
+      // Only a component without levels has a band reaching the grid top.
+      if ((grid_top != 0 || far != 0) && (c == 0 || $urandom_range(0, 1) == 0)) cfg.levels = '0;
 
       // largest blocks, each whole 64 x 64 block read in one run
       if (big_blocks != 0) begin
@@ -625,6 +655,8 @@ module tb_cbsched #(
     if (blk != tile_list[i].blk[k]) begin
       $display("got  %p", blk);
       $display("want %p", tile_list[i].blk[k]);
+      $display("block %0d of tile %0d: got %0d x %0d, want %0d x %0d", k, i, blk.width, blk.height,
+               tile_list[i].blk[k].width, tile_list[i].blk[k].height);
       fail("block descriptor mismatch");
     end
     // rows at 2^xcb' words in memory and 2^xcb words in the lane buffer
@@ -707,6 +739,8 @@ module tb_cbsched #(
     void'($value$plusargs("flush_offered=%d", flush_offered));
     void'($value$plusargs("big_blocks=%d", big_blocks));
     void'($value$plusargs("narrow=%d", narrow));
+    void'($value$plusargs("top=%d", grid_top));
+    void'($value$plusargs("far=%d", far));
     void'($value$plusargs("early_release=%d", early_release));
     void'($value$plusargs("pipelined=%d", pipelined));
     void'($value$plusargs("walk_rows=%d", expect_walk_rows));
@@ -793,6 +827,9 @@ module tb_cbsched #(
       end
     end
     if (expect_walk_rows && walk_rows == 0) fail("no block row was taken during its band walk");
+    $display("blocks whose cell ends at 2^32: %0d in x, %0d in y", top_cells_x, top_cells_y);
+    if (grid_top[0] && top_cells_x == 0) fail("no block cell ended at 2^32 in x");
+    if (grid_top[1] && top_cells_y == 0) fail("no block cell ended at 2^32 in y");
     if (flush_offered && stale_taken != 1)
       fail("the address offered across the flush was not sent");
     $display("tiles %0d, blocks %0d, early starts %0d, reorder buffer full %0d, cycles %0d", tiles,
