@@ -114,7 +114,7 @@ module hd_cbsched_bands
 
         WALK_BOX: begin
           present  <= (3'(comp) < job.ncomp) && (res <= cfg.levels);
-          box      <= subband_box('{job.tx0, job.ty0, job.tx1, job.ty1}, cfg.levels, res, band);
+          box      <= band_box('{job.tx0, job.ty0, job.tx1, job.ty1}, cfg.levels, res, band);
           xcb_clip <= cblk_exp(cfg.xcb, precinct_byte[3:0], res);
           ycb_clip <= cblk_exp(cfg.ycb, precinct_byte[7:4], res);
           state    <= WALK_CELLS;

@@ -99,7 +99,7 @@ module hd_cbsched_expand
 
         EXPAND_GEOM: begin
           band_entry   <= table_rd_data;
-          band_box_q   <= subband_box(dctx.tile, dcomp.levels, band_res, band_kind);
+          band_box_q   <= band_box(dctx.tile, dcomp.levels, band_res, band_kind);
           xcb_clip     <= 3'(cblk_exp(dcomp.xcb, dcomp.precincts[band_res][3:0], band_res));
           ycb_clip     <= 3'(cblk_exp(dcomp.ycb, dcomp.precincts[band_res][7:4], band_res));
           expand_state <= EXPAND_ROW;

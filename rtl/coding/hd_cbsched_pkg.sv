@@ -65,33 +65,8 @@ package hd_cbsched_pkg;
   } hd_sband_t;
 
   // ---------------------------------------------------------------------------
-  // Subband bounds
+  // Band numbering
   // ---------------------------------------------------------------------------
-
-  // The band offset is subtracted after the rounding bias is added, because a
-  // tile edge below the offset would otherwise wrap to a huge value.
-  function automatic logic [31:0] band_edge(input logic [31:0] edge_value,
-                                            input logic [31:0] offset, input logic [4:0] level);
-    logic [32:0] biased;
-    biased = 33'(edge_value) + ((33'd1 << level) - 33'd1) - 33'(offset);
-    return 32'(biased >> level);
-  endfunction
-
-  function automatic hd_box_t subband_box(input hd_box_t tile, input logic [2:0] levels,
-                                          input logic [2:0] res, input hd_band_e band);
-    hd_box_t        box;
-    logic    [ 4:0] level;
-    logic    [31:0] x_offset;
-    logic    [31:0] y_offset;
-    level    = (res == 3'd0) ? 5'(levels) : 5'(levels) - 5'(res) + 5'd1;
-    x_offset = (band == BAND_HL || band == BAND_HH) ? (32'd1 << (level - 5'd1)) : 32'd0;
-    y_offset = (band == BAND_LH || band == BAND_HH) ? (32'd1 << (level - 5'd1)) : 32'd0;
-    box.x0   = band_edge(tile.x0, x_offset, level);
-    box.y0   = band_edge(tile.y0, y_offset, level);
-    box.x1   = band_edge(tile.x1, x_offset, level);
-    box.y1   = band_edge(tile.y1, y_offset, level);
-    return box;
-  endfunction
 
   // band number inside a component, in QCD order
   function automatic logic [3:0] qcd_index(input logic [RES_W-1:0] res, input hd_band_e band);

@@ -192,7 +192,7 @@ module hd_quant_bands
 
         SETUP_BOX: begin
           present  <= (res <= cfg.levels);
-          box      <= subband_box(tile, cfg.levels, res, band);
+          box      <= band_box(tile, cfg.levels, res, band);
           xcb_clip <= cblk_exp(cfg.xcb, precinct_x, res);
           ycb_clip <= cblk_exp(cfg.ycb, precinct_y, res);
           state    <= SETUP_CELLS;

@@ -20,24 +20,15 @@ package hd_geom_pkg;
 
   // ceil((value - offset) / 2^shift), clamped at zero. The offset is at most
   // 2^(shift-1), so the biased sum never goes negative.
-  function automatic logic [31:0] ceil_shift_offset(input logic [31:0] value, input logic [31:0] offset,
-                                                    input logic [4:0] shift);
+  function automatic logic [31:0] ceil_shift_offset(
+      input logic [31:0] value, input logic [31:0] offset, input logic [4:0] shift);
     logic [32:0] bias;
     bias = (33'd1 << shift) - 33'd1;
     return 32'((33'(value) + bias - 33'(offset)) >> shift);
   endfunction
 
-  // floor(value / 2^shift) * 2^shift
-  function automatic logic [31:0] floor_align(input logic [31:0] value, input logic [4:0] shift);
-    return (value >> shift) << shift;
-  endfunction
-
   function automatic logic [31:0] max32(input logic [31:0] a, input logic [31:0] b);
     return (a > b) ? a : b;
-  endfunction
-
-  function automatic logic [31:0] min32(input logic [31:0] a, input logic [31:0] b);
-    return (a < b) ? a : b;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -53,20 +44,6 @@ package hd_geom_pkg;
 
   function automatic logic box_empty(input hd_box_t box);
     return (box.x1 <= box.x0) || (box.y1 <= box.y0);
-  endfunction
-
-  // Tile bounds from its column and row; the product is taken by the caller
-  // from a sequential multiplier, so only the clamp is done here.
-  function automatic hd_box_t tile_box(
-      input logic [31:0] xosiz, input logic [31:0] yosiz, input logic [31:0] xsiz,
-      input logic [31:0] ysiz, input logic [31:0] tile_x_start, input logic [31:0] tile_y_start,
-      input logic [31:0] xtsiz, input logic [31:0] ytsiz);
-    hd_box_t box;
-    box.x0 = max32(tile_x_start, xosiz);
-    box.y0 = max32(tile_y_start, yosiz);
-    box.x1 = min32(tile_x_start + xtsiz, xsiz);
-    box.y1 = min32(tile_y_start + ytsiz, ysiz);
-    return box;
   endfunction
 
   // Resolution r of a tile-component with levels decompositions:
