@@ -30,6 +30,8 @@ module tb_quant;
   int          min_rate = 0;
   int          min_side = 1;
   int          bresp_latency_max = 60;
+  int          grid_top = 0;
+  int          far = 0;
   longint      cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -68,10 +70,10 @@ module tb_quant;
     int comp;
     int res;
     int band;
-    int x0;
-    int y0;
-    int x1;
-    int y1;
+    longint x0;
+    longint y0;
+    longint x1;
+    longint y1;
     int xcb;
     int ycb;
     int across;
@@ -81,10 +83,10 @@ module tb_quant;
     int nb;
     longint recip;
     int shift;
-    int roi_x0[4];
-    int roi_x1[4];
-    int roi_y0[4];
-    int roi_y1[4];
+    longint roi_x0[4];
+    longint roi_x1[4];
+    longint roi_y0[4];
+    longint roi_y1[4];
   } band_t;
 
   typedef struct {
@@ -107,20 +109,31 @@ module tb_quant;
   int          row_key_row [int];
   int          rows_total;
 
-  function automatic int ceil_pow2(longint value, int shift);
-    return int'((value + (longint'(1) << shift) - 1) >>> shift);
+  function automatic longint ceil_pow2(longint value, int shift);
+    return (value + (longint'(1) << shift) - 1) >>> shift;
   endfunction
 
-  function automatic int floor_pow2(longint value, int shift);
-    return int'(value >>> shift);
+  function automatic longint floor_pow2(longint value, int shift);
+    return value >>> shift;
   endfunction
 
-  function automatic int min_int(int a, int b);
+  function automatic longint min_int(longint a, longint b);
     return (a < b) ? a : b;
   endfunction
 
-  function automatic int max_int(int a, int b);
+  function automatic longint max_int(longint a, longint b);
     return (a > b) ? a : b;
+  endfunction
+
+  // bands ending in the last block cell of the grid, and ROI rectangles
+  // reaching past 2^32
+  localparam longint GRID_END = longint'(1) << 32;
+
+  int top_bands = 0;
+  int far_rects = 0;
+
+  function automatic longint cell_end(longint band_end, int shift);
+    return ceil_pow2(band_end, shift) << shift;
   endfunction
 
   function automatic int band_count(ref tile_t tile, input int comp);
@@ -129,7 +142,7 @@ module tb_quant;
     return count;
   endfunction
 
-  function automatic bit in_roi(band_t bd, int x, int y);
+  function automatic bit in_roi(band_t bd, longint x, longint y);
     for (int k = 0; k < 4; k++) begin
       if (x >= bd.roi_x0[k] && x < bd.roi_x1[k] && y >= bd.roi_y0[k] && y < bd.roi_y1[k]) return 1;
     end
@@ -162,14 +175,16 @@ module tb_quant;
           bd.x1     = ceil_pow2(longint'(tile.job.tx1) - xo, nb);
           bd.y0     = ceil_pow2(longint'(tile.job.ty0) - yo, nb);
           bd.y1     = ceil_pow2(longint'(tile.job.ty1) - yo, nb);
-          bd.xcb    = min_int(cfg.xcb, (r == 0) ? ppx : ppx - 1);
-          bd.ycb    = min_int(cfg.ycb, (r == 0) ? ppy : ppy - 1);
-          bd.across = (bd.x1 > bd.x0) ? ceil_pow2(bd.x1, bd.xcb) - floor_pow2(bd.x0, bd.xcb) : 0;
-          bd.down   = (bd.y1 > bd.y0) ? ceil_pow2(bd.y1, bd.ycb) - floor_pow2(bd.y0, bd.ycb) : 0;
+          bd.xcb    = int'(min_int(cfg.xcb, (r == 0) ? ppx : ppx - 1));
+          bd.ycb    = int'(min_int(cfg.ycb, (r == 0) ? ppy : ppy - 1));
+          bd.across = int'(ceil_pow2(bd.x1, bd.xcb) - floor_pow2(bd.x0, bd.xcb));
+          bd.down   = int'(ceil_pow2(bd.y1, bd.ycb) - floor_pow2(bd.y0, bd.ycb));
           if (bd.x1 <= bd.x0 || bd.y1 <= bd.y0) begin
             bd.across = 0;
             bd.down   = 0;
           end
+          if (bd.across > 0 && cell_end(bd.x1, bd.xcb) == GRID_END) top_bands++;
+          else if (bd.across > 0 && cell_end(bd.y1, bd.ycb) == GRID_END) top_bands++;
           bd.first = first;
           bd.nb    = nb;
           if (cfg.irreversible) begin
@@ -192,6 +207,8 @@ module tb_quant;
             bd.roi_y0[k] = 0;
             bd.roi_y1[k] = 0;
             if (tile.job.roi_enable[k] && cfg.roi_shift != 0) begin
+              if (tile.job.tx0 + longint'(rc.x1) > GRID_END || tile.job.ty0 + longint'(rc.y1) > GRID_END)
+                far_rects++;
               bd.roi_x0[k] =
                   max_int(floor_pow2(longint'(tile.job.tx0) + rc.x0 - xo, nb) - margin, bd.x0);
               bd.roi_x1[k] =
@@ -211,13 +228,14 @@ module tb_quant;
   endfunction
 
   // word address of band sample (x, y), both absolute band coordinates
-  function automatic int unsigned sample_addr(tile_t tile, band_t bd, int x, int y);
-    int bc = floor_pow2(x, bd.xcb) - floor_pow2(bd.x0, bd.xcb);
-    int br = floor_pow2(y, bd.ycb) - floor_pow2(bd.y0, bd.ycb);
-    int left = max_int(bd.x0, (floor_pow2(x, bd.xcb)) << bd.xcb);
-    int top = max_int(bd.y0, (floor_pow2(y, bd.ycb)) << bd.ycb);
-    int k = bd.first + br * bd.across + bc;
-    return tile.layout.base + k * tile.layout.coef_stride + (((y - top) << bd.xcb) + (x - left)) * 4;
+  function automatic int unsigned sample_addr(tile_t tile, band_t bd, longint x, longint y);
+    int     bc = int'(floor_pow2(x, bd.xcb) - floor_pow2(bd.x0, bd.xcb));
+    int     br = int'(floor_pow2(y, bd.ycb) - floor_pow2(bd.y0, bd.ycb));
+    longint left = max_int(bd.x0, (floor_pow2(x, bd.xcb)) << bd.xcb);
+    longint top = max_int(bd.y0, (floor_pow2(y, bd.ycb)) << bd.ycb);
+    int     k = bd.first + br * bd.across + bc;
+    return tile.layout.base + k * tile.layout.coef_stride +
+        int'(((y - top) << bd.xcb) + (x - left)) * 4;
   endfunction
 
   // A magnitude of 2^Mb or more is stored as 2^Mb - 1
@@ -254,6 +272,25 @@ module tb_quant;
     t.job.ty0   = $urandom_range(0, 200);
     t.job.tx1   = t.job.tx0 + side_x;
     t.job.ty1   = t.job.ty0 + side_y;
+
+    // Tiles ending in the last cells of the grid, or anywhere on it
+    if (grid_top[0]) begin
+      t.job.tx1 = 32'hFFFF_FFFF - 32'($urandom_range(0, 8));
+      t.job.tx0 = t.job.tx1 - 32'(side_x);
+    end
+    if (grid_top[1]) begin
+      t.job.ty1 = 32'hFFFF_FFFF - 32'($urandom_range(0, 8));
+      t.job.ty0 = t.job.ty1 - 32'(side_y);
+    end
+    if (far != 0) begin
+      t.job.tx0 = $urandom_range(0, 32'hFFFF_FFFF - 32'(side_x));
+      t.job.ty0 = $urandom_range(0, 32'hFFFF_FFFF - 32'(side_y));
+      if ($urandom_range(0, 3) == 0) t.job.tx0 = 32'hFFFF_FFFF - 32'($urandom_range(side_x, 200));
+      if ($urandom_range(0, 3) == 0) t.job.ty0 = 32'hFFFF_FFFF - 32'($urandom_range(side_y, 200));
+      t.job.tx1 = t.job.tx0 + 32'(side_x);
+      t.job.ty1 = t.job.ty0 + 32'(side_y);
+    end
+
     for (int c = 0; c < t.job.ncomp; c++) begin
       hd_comp_cfg_t cfg = '0;
       cfg.precision = 5'($urandom_range(2, 12));
@@ -279,9 +316,12 @@ module tb_quant;
         int ppy = ($urandom_range(0, 3) == 0 && fixed_cb == 0) ? $urandom_range(1, 4) : 15;
         cfg.precincts[r] = {4'(ppy), 4'(ppx)};
       end
+      // Only a component without levels has a band reaching the grid top.
+      if ((grid_top != 0 || far != 0) && (c == 0 || $urandom_range(0, 1) == 0)) cfg.levels = '0;
+
       t.job.comp[c] = cfg;
-      xcb_max = max_int(xcb_max, cfg.xcb);
-      ycb_max = max_int(ycb_max, cfg.ycb);
+      xcb_max = int'(max_int(xcb_max, cfg.xcb));
+      ycb_max = int'(max_int(ycb_max, cfg.ycb));
     end
     if (t.job.mct) begin
       for (int c = 1; c < 3; c++) begin
@@ -306,6 +346,11 @@ module tb_quant;
             16'(x0 + $urandom_range(0, side_x)),
             16'(y0 + $urandom_range(0, side_y))
         };
+        // far ends past the tile, and past 2^32 at the grid top
+        if ((grid_top != 0 || far != 0) && $urandom_range(0, 1) == 0)
+          t.job.roi_rect[k].x1 = 16'hFFFF - 16'($urandom_range(0, 300));
+        if ((grid_top != 0 || far != 0) && $urandom_range(0, 1) == 0)
+          t.job.roi_rect[k].y1 = 16'hFFFF - 16'($urandom_range(0, 300));
       end
     end
     t.tok.desc = 3'(index);
@@ -405,7 +450,7 @@ module tb_quant;
           automatic band_t bd = t.bands[b];
           for (int n = 0; n < run && live.size() > 0; n++) begin
             automatic beat_t bt;
-            automatic int    width = bd.x1 - bd.x0;
+            automatic int    width = int'(bd.x1 - bd.x0);
             automatic int    left = width - next_col[b];
             bt.band  = b;
             bt.row   = next_row[b];
@@ -465,8 +510,8 @@ module tb_quant;
           @(negedge clk);
           coef.valid = 1'b0;
           for (int w = 0; w < beats[n].count; w++) begin
-            automatic int          x = bd.x0 + beats[n].col + w;
-            automatic int          y = bd.y0 + beats[n].row;
+            automatic longint      x = bd.x0 + beats[n].col + w;
+            automatic longint      y = bd.y0 + beats[n].row;
             automatic int unsigned addr = sample_addr(t, bd, x, y);
             automatic bit          ovf = 1'b0;
             expect_word[addr] = coef_word(beats[n].value[w], bd, in_roi(bd, x, y), ovf);
@@ -488,15 +533,15 @@ module tb_quant;
     foreach (t.bands[b]) begin
       band_t bd = t.bands[b];
       if (bd.across == 0) continue;
-      for (int y = bd.y0; y < bd.y1; y++) begin
-        int br = floor_pow2(y, bd.ycb) - floor_pow2(bd.y0, bd.ycb);
+      for (longint y = bd.y0; y < bd.y1; y++) begin
+        int br = int'(floor_pow2(y, bd.ycb) - floor_pow2(bd.y0, bd.ycb));
         int id = rows_total + br;
         row_key_comp[id] = bd.comp;
         row_key_res[id]  = bd.res;
         row_key_band[id] = bd.band;
         row_key_row[id]  = br;
         if (!row_left.exists(id)) row_left[id] = 0;
-        for (int x = bd.x0; x < bd.x1; x++) begin
+        for (longint x = bd.x0; x < bd.x1; x++) begin
           int unsigned addr = sample_addr(t, bd, x, y);
           if (word_row.exists(addr)) begin
             $display("TEST FAILED: model maps two samples to 0x%08x", addr);
@@ -782,6 +827,8 @@ module tb_quant;
     void'($value$plusargs("blat=%d", bresp_latency_max));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("flush_at=%d", flush_at));
+    void'($value$plusargs("top=%d", grid_top));
+    void'($value$plusargs("far=%d", far));
     void'($urandom(seed));
     quiet_inputs();
     build_tiles();
@@ -845,6 +892,10 @@ module tb_quant;
     foreach (tile_queue[i]) if (tile_queue[i].overflow) $display("tile %0d overflows", i);
     $display("saturated words %0d", saturated_words);
     if (overflow_test && saturated_words == 0) fail("no overflowing coefficient was driven");
+    $display("bands in the last grid cell %0d, ROI rectangles past 2^32 %0d", top_bands, far_rects);
+    if (grid_top != 0 && top_bands == 0) fail("no band ended in the last cell of the grid");
+    if (grid_top != 0 && roi_test != 0 && far_rects == 0)
+      fail("no ROI rectangle reached past 2^32");
     begin
       int roi_words = 0;
       int irreversible_comps = 0;
