@@ -40,6 +40,7 @@ module tb_dwt;
   int       in_stall;
   int       out_stall;
   int       irreversible_rate;
+  int       grid_top;
   longint   cycle;
   longint   watchdog;
   dwt_tile  tile;
@@ -195,12 +196,24 @@ module tb_dwt;
 
   function automatic void random_tile(int max_side, int max_levels);
     longint span;
+    longint side;
     tile = new();
     span = (longint'(1) << $urandom_range(31, 0));
     tile.tx0 = longint'($urandom_range(32'(span - 1), 0));
     tile.ty0 = longint'($urandom_range(32'(span - 1), 0));
     tile.tx1 = tile.tx0 + longint'($urandom_range(max_side, 1));
     tile.ty1 = tile.ty0 + longint'($urandom_range(max_side, 1));
+    // tiles ending in the last columns or rows of the grid
+    if (grid_top[0]) begin
+      side     = tile.tx1 - tile.tx0;
+      tile.tx1 = 32'hFFFF_FFFF - longint'($urandom_range(3, 0));
+      tile.tx0 = tile.tx1 - side;
+    end
+    if (grid_top[1]) begin
+      side     = tile.ty1 - tile.ty0;
+      tile.ty1 = 32'hFFFF_FFFF - longint'($urandom_range(3, 0));
+      tile.ty0 = tile.ty1 - side;
+    end
     tile.ncomp = $urandom_range(4, 1);
     for (int c = 0; c < 4; c++) begin
       tile.levels[c] = $urandom_range(max_levels, 0);
@@ -370,6 +383,7 @@ module tb_dwt;
     if (!$value$plusargs("in_stall=%d", in_stall)) in_stall = 30;
     if (!$value$plusargs("out_stall=%d", out_stall)) out_stall = 30;
     if (!$value$plusargs("irreversible=%d", irreversible_rate)) irreversible_rate = 0;
+    if (!$value$plusargs("top=%d", grid_top)) grid_top = 0;
     process::self().srandom(seed);
     watchdog = 4_000_000;
     model = new();

@@ -43,6 +43,7 @@ module tb_ingest;
   int     r_stall;
   int     out_stall;
   int     error_rate;
+  int     grid_top;
   longint cycle;
   bit     abort;
   bit     checking;
@@ -229,8 +230,19 @@ module tb_ingest;
     tile.ty0 = tile.yosiz + $urandom_range(3000, 0);
     tile.tx1 = tile.tx0 + w;
     tile.ty1 = tile.ty0 + h;
+    // tiles ending in the last columns or rows of the grid
+    if (grid_top[0]) begin
+      tile.tx1   = 32'hFFFF_FFFF - 32'($urandom_range(3, 0));
+      tile.tx0   = tile.tx1 - 32'(w);
+      tile.xosiz = tile.tx0 - 32'($urandom_range(3000, 0));
+    end
+    if (grid_top[1]) begin
+      tile.ty1   = 32'hFFFF_FFFF - 32'($urandom_range(3, 0));
+      tile.ty0   = tile.ty1 - 32'(h);
+      tile.yosiz = tile.ty0 - 32'($urandom_range(3000, 0));
+    end
     tile.ncomp = $urandom_range(4, 1);
-    tile.mct = (tile.ncomp >= 3) && $urandom_range(1, 0);
+    tile.mct   = (tile.ncomp >= 3) && $urandom_range(1, 0);
     for (int c = 0; c < 4; c++) begin
       tile.precision[c] = $urandom_range(16, 1);
       tile.is_signed[c] = $urandom_range(1, 0);
@@ -288,13 +300,13 @@ module tb_ingest;
         logic [31:0] x;
         x = tile.tx0;
         while (x < tile.tx1) begin
-          logic [31:0] right;
+          logic [32:0] right;
           bit          pair;
           bit          taken;
           int e0, e1;
-          right = (x | 1) + 1;
-          if (right > tile.tx1) right = tile.tx1;
-          pair = (right - x == 2);
+          right = 33'(x | 1) + 33'd1;
+          if (right > 33'(tile.tx1)) right = 33'(tile.tx1);
+          pair = (right - 33'(x) == 33'd2);
           e0   = tile.expected(c, x, y);
           e1   = pair ? tile.expected(c, x + 1, y) : 0;
           do begin
@@ -308,8 +320,8 @@ module tb_ingest;
                       pix.data[0]
                   ) != e0 || (pair && $signed(
                       pix.data[1]
-                  ) != e1) || pix.row_end != (right == tile.tx1) ||
-                      pix.comp_end != (right == tile.tx1 && y == tile.ty1 - 1)) begin
+                  ) != e1) || pix.row_end != (right == 33'(tile.tx1)) ||
+                      pix.comp_end != (right == 33'(tile.tx1) && y == tile.ty1 - 1)) begin
                 $display("tile x %0d..%0d y %0d..%0d mct %0d prec %p signed %p irr %p", tile.tx0,
                          tile.tx1, tile.ty0, tile.ty1, tile.mct, tile.precision, tile.is_signed,
                          tile.irreversible);
@@ -340,7 +352,7 @@ module tb_ingest;
             checking  = 1'b0;
             return;
           end
-          x = right;
+          x = 32'(right);
         end
       end
     end
@@ -436,6 +448,7 @@ module tb_ingest;
     if (!$value$plusargs("r_stall=%d", r_stall)) r_stall = 20;
     if (!$value$plusargs("out_stall=%d", out_stall)) out_stall = 30;
     if (!$value$plusargs("error_rate=%d", error_rate)) error_rate = 0;
+    if (!$value$plusargs("top=%d", grid_top)) grid_top = 0;
     process::self().srandom(seed);
     memory_key = $urandom();
     abort = 1'b0;
