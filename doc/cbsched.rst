@@ -99,6 +99,11 @@ emits one block every third clock. Each block gets a reorder-buffer entry
 and its descriptor is stored by entry. Blocks are numbered in this dispatch
 order, which is the order of retirement.
 
+Band and block bounds are 32-bit reference-grid values. The grid cell of
+the last block of a band at the top of the grid ends at 2^32, so a cell end
+is formed in 33 bits before it is clipped to the band end, which is at most
+2^32 - 1.
+
 The descriptor fields follow from the tile as listed below.
 
 .. list-table::
@@ -300,6 +305,15 @@ cbsched`` and pass. The results are listed below.
      - 64 tiles 7 samples wide and 1 to 64 rows high, four components with
        xcb' of 0 to 3, so blocks 1 to 4 wide start at every height from 1
        to 64
+     - pass
+   * - ``cbsched_top_x_s22``, ``cbsched_top_y_s23``, ``cbsched_top_xy_s24``
+     - Tiles ending at most eight samples below 2^32 - 1 in x, in y or both,
+       with components of no levels, at least one block cell ending at 2^32
+       in each direction tested
+     - pass
+   * - ``cbsched_far_s25``
+     - 16 tiles at random places on the whole 32-bit grid, a quarter of the
+       edges within 200 samples of its top
      - pass
 
 The proofs of ``make formal-cbsched`` (k-induction, a bounded check of 22

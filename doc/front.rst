@@ -110,9 +110,10 @@ The ports are listed below.
 
 Sample (x, y) of a component is read at the address the interface
 specification gives for it, so the first sample of a row is at
-``base + (y - YOsiz) * stride + 2 * (tx0 - XOsiz)``. The product for the
-first row of each component is formed by a shift-and-add multiplier in 32
-clocks a component when the tile is taken, and later rows add the stride.
+``base + (y - YOsiz) * stride + 2 * (tx0 - XOsiz)``, modulo 2^32. The
+product for the first row of each component is formed by a shift-and-add
+multiplier in 32 clocks a component when the tile is taken, and later rows
+add the stride.
 
 Each source has a lane with its own row walker and a read buffer of 64
 beats. A walker covers the row's bytes with 16-byte aligned INCR bursts that
@@ -326,6 +327,11 @@ packed into two-coefficient beats at even band coordinates and queued in a
 low-band queue (LL, LH) and a high-band queue (HL, HH) of six beats each.
 The output register takes from either queue and sets ``comp_end`` on the
 last beat of the component.
+
+The bounds of every level are computed when the tile is taken and kept
+modulo 2^12. Widths up to 1,024, parities and pair indexes need no more
+bits, so a tile anywhere on the 32-bit reference grid is transformed the
+same way.
 
 3.4 Level order
 ---------------
@@ -907,6 +913,9 @@ ICT. The tests are listed below.
    * - ``dwt_perf``, ``dwt_perf97``
      - 256 x 256 at five levels without stalls, within 5% of the samples of
        all levels over two
+   * - ``dwt_top_x_s1``, ``dwt_top_y_s1``, ``dwt_top_xy_s1``
+     - 300 random tiles ending at most three samples below 2^32 - 1 in x, in y
+       or both, 5/3 and 9/7
    * - ``dwt_flush_*``, ``dwt_reset_*``
      - Flush or reset in the middle of a tile, then clean tiles
    * - ``ingest_rand_*``
@@ -915,6 +924,9 @@ ICT. The tests are listed below.
        and ``pix`` stalls, and error responses in one test
    * - ``ingest_wide_*``
      - Tiles up to 1,024 wide
+   * - ``ingest_top_x_s5``, ``ingest_top_y_s6``, ``ingest_top_xy_s7``
+     - 300 random tiles ending at most three samples below 2^32 - 1 in x, in y
+       or both, with the image origin up to 3,000 samples before the tile
    * - ``ingest_perf``
      - 1,024 x 16 tiles with and without MCT stream at 1.99 samples a clock
    * - ``ingest_flush_*``, ``ingest_reset_*``

@@ -88,6 +88,10 @@ more planes than the block's pass table and code-byte area hold.
 The ROI flag is set when the coefficient lies in any enabled rectangle mapped
 to the band, for a component with a nonzero ROI shift. The rectangles are
 mapped in the band setup, so the flag costs four comparisons a coefficient.
+The mapped edges are formed in 34-bit signed arithmetic before they are
+clamped to the band, because the tile origin plus a rectangle offset can
+pass 2^32 and a lower edge less the margin can fall below zero. Band edges
+are formed with a 33-bit rounding sum for the same reason.
 
 4. Pipeline
 ===========
@@ -238,6 +242,16 @@ quant`` and pass. The results are listed below.
        irreversible, no clock in which a beat waits for a band table after
        the first table
      - pass
+   * - ``quant_top_x_s27``, ``quant_top_y_s28``, ``quant_top_xy_s29``
+     - Tiles ending at most eight samples below 2^32 - 1 in x, in y or both,
+       with components of no levels and ROI rectangles reaching up to 0xFFFF
+       past the tile origin, at least one band ending in the last block cell
+       of the grid and one rectangle past 2^32
+     - pass
+   * - ``quant_far_s30``
+     - Eight tiles at random places on the whole 32-bit grid, a quarter of
+       the edges within 200 samples of its top, irreversible bands and ROI
+     - pass
 
 This version of the unit has not been run at the top level. Its synthesis
 result is given in Hoddesdon-J2K Implementation, sections 4.2 and 4.3.
@@ -257,7 +271,3 @@ The band setup still holds the stream when a component streams for fewer
 clocks than the next component's setup, which happens for components of
 fewer than about 600 samples (1,800 for 9/7), and at the first component
 after reset or a flush.
-
-``rowrdy.block_row`` is 8 bits wide, so a band with more than 256 block rows
-(possible only with code blocks one or two rows high) reports the block row
-modulo 256. ``hd_cbsched`` counts reports and does not use the field.
