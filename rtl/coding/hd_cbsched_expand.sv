@@ -78,9 +78,9 @@ module hd_cbsched_expand
 
   assign grid_top = ((band_box_q.y0 >> ycb_clip) + 32'(block_row)) << ycb_clip;
   assign row_top = max32(band_box_q.y0, grid_top);
-  assign row_bottom = min32(band_box_q.y1, grid_top + (32'd1 << ycb_clip));
+  assign row_bottom = cell_end(grid_top, 4'(ycb_clip), band_box_q.y1);
   assign block_left = max32(band_box_q.x0, grid_left);
-  assign block_right = min32(band_box_q.x1, grid_left + (32'd1 << xcb_clip));
+  assign block_right = cell_end(grid_left, 4'(xcb_clip), band_box_q.x1);
   assign block_width = 7'(block_right - block_left);
   assign emit = (expand_state == EXPAND_BLOCKS) && emit_ready;
 
@@ -99,7 +99,7 @@ module hd_cbsched_expand
 
         EXPAND_GEOM: begin
           band_entry   <= table_rd_data;
-          band_box_q   <= subband_box(dctx.tile, dcomp.levels, band_res, band_kind);
+          band_box_q   <= band_box(dctx.tile, dcomp.levels, band_res, band_kind);
           xcb_clip     <= 3'(cblk_exp(dcomp.xcb, dcomp.precincts[band_res][3:0], band_res));
           ycb_clip     <= 3'(cblk_exp(dcomp.ycb, dcomp.precincts[band_res][7:4], band_res));
           expand_state <= EXPAND_ROW;
