@@ -13,6 +13,8 @@ module t2_mem
           hd_axi_rd_if.arb axi,
     input int              stall_pct,
     input int              latency,
+    input bit              exact,
+    input int              bursts,
     input int unsigned     seed
 );
 
@@ -23,6 +25,7 @@ module t2_mem
   } burst_t;
 
   burst_t          queue  [$];
+  int              open_bursts;
   int              beat;
   longint          cycle;
   longint unsigned state;
@@ -47,6 +50,7 @@ module t2_mem
       axi.rresp   <= 2'b00;
       axi.rdata   <= '0;
       queue.delete();
+      open_bursts = 0;
       beat  = 0;
       cycle = 0;
       state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15 + 64'(STREAM) * 64'hBF58_476D_1CE4_E5B9;
@@ -56,14 +60,19 @@ module t2_mem
         burst_t b;
         b.addr  = axi.araddr;
         b.beats = int'(axi.arlen) + 1;
-        b.due   = cycle + rnd(1, latency);
+        b.due   = cycle + (exact ? latency : rnd(1, latency));
+        // the port's arbiter registers the address, so the memory sees it a
+        // clock later
+        if (bursts > 0) b.due++;
         if (axi.araddr[3:0] != 0) tb_t2.fail("unaligned AR");
         if (axi.arlen > 8'd15) tb_t2.fail("AR longer than 16 beats");
         if ((axi.araddr & 32'hfff) + b.beats * 16 > 4096) tb_t2.fail("read burst crosses 4 KB");
         queue.push_back(b);
+        open_bursts++;
         if (tb_t2.verbose > 3) $display("%0d %m AR %h len %0d", cycle, axi.araddr, axi.arlen);
       end
       if (axi.rvalid && !axi.rready) tb_t2.fail("RREADY low with read data");
+      if (axi.rvalid && axi.rlast) open_bursts--;
       axi.rvalid <= 1'b0;
       axi.rlast  <= 1'b0;
       if (queue.size() != 0 && queue[0].due <= cycle && rnd(0, 99) >= stall_pct) begin
@@ -81,7 +90,8 @@ module t2_mem
           void'(queue.pop_front());
         end
       end
-      axi.arready <= rnd(0, 99) >= stall_pct;
+      // no more bursts open than the port's arbiter allows a client
+      axi.arready <= rnd(0, 99) >= stall_pct && (bursts == 0 || open_bursts < bursts);
     end
   end
 

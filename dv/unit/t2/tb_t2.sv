@@ -50,6 +50,8 @@ module tb_t2;
   int              tiles = 4;
   int              stall_pct = 30;
   int              latency = 20;
+  int              exact_latency = 0;
+  int              port_bursts = 0;
   int              chain = 1;
   int              max_passes = 40;
   int              directed = 0;
@@ -139,6 +141,8 @@ module tb_t2;
       .axi      (rd_rate),
       .stall_pct(stall_pct),
       .latency  (latency),
+      .exact    (exact_latency != 0),
+      .bursts   (port_bursts),
       .seed     (seed)
   );
 
@@ -150,6 +154,8 @@ module tb_t2;
       .axi      (rd_t2),
       .stall_pct(stall_pct),
       .latency  (latency),
+      .exact    (exact_latency != 0),
+      .bursts   (port_bursts),
       .seed     (seed)
   );
 
@@ -431,6 +437,10 @@ module tb_t2;
       roi_geometry();
       return;
     end
+    if (directed == 21) begin
+      roi_load_geometry();
+      return;
+    end
     ncomp = (directed == 13) ? 3 : 1;
     tx0 = 0;
     ty0 = 0;
@@ -506,6 +516,31 @@ module tb_t2;
       for (int r = 0; r < 6; r++) begin
         ppx[c][r] = (r == 0) ? 2 : 3;
         ppy[c][r] = (r == 0) ? 2 : 3;
+      end
+    end
+  endfunction
+
+  // Tile 21 follows the top-level ROI tile of the pass-table load: 32 x 32,
+  // no levels, 4 x 4 blocks, one layer without a budget
+  function automatic void roi_load_geometry();
+    ncomp = 1;
+    tx0 = 0;
+    ty0 = 0;
+    tx1 = 32;
+    ty1 = 32;
+    layers = 1;
+    prog = 0;
+    sop = 1'b0;
+    eph = 1'b0;
+    tp_split = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = 0;
+      xcb[c] = 2;
+      ycb[c] = 2;
+      style[c] = 0;
+      for (int r = 0; r < 6; r++) begin
+        ppx[c][r] = 15;
+        ppy[c][r] = 15;
       end
     end
   endfunction
@@ -587,6 +622,12 @@ module tb_t2;
       b.zero_planes = (b.index % ((directed == 19) ? 4 : 16) == 0) ? rnd(0, 2) : rnd(40, 47);
       b.passes = min_int(max_passes, 3 * (rnd(48, 50) - b.zero_planes) - 2);
     end
+    // Mb + s of 37 in the upper five block rows and Mb of 18 below, three
+    // zero bit-planes (four in block 0), so 5,029 passes in all
+    if (directed == 21) begin
+      b.zero_planes = (b.index == 0) ? 4 : 3;
+      b.passes = 3 * (((b.index < 40) ? 37 : 18) - b.zero_planes) - 2;
+    end
     b.area_overflow = 0;
     b.hull_points = 0;
     b.length = new[b.passes];
@@ -604,7 +645,7 @@ module tb_t2;
           (j == 4) ? 2 : 40;
       if (directed == 8) step = rnd(25, 45);
       if (ones) step = (1 << rnd(1, 6)) - 1;
-      if (directed == 18 || directed == 19) step = (rnd(0, 19) == 0) ? rnd(100, 400) : rnd(1, 40);
+      if (directed >= 18 && directed != 20) step = (rnd(0, 19) == 0) ? rnd(100, 400) : rnd(1, 40);
       length += step;
       b.length[j] = length;
       b.term[j]   = ends_segment(b.style, j, b.passes);
@@ -1675,6 +1716,8 @@ module tb_t2;
     void'($value$plusargs("tiles=%d", tiles));
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("exact=%d", exact_latency));
+    void'($value$plusargs("bursts=%d", port_bursts));
     void'($value$plusargs("chain=%d", chain));
     void'($value$plusargs("passes=%d", max_passes));
     void'($value$plusargs("directed=%d", directed));
@@ -1706,7 +1749,7 @@ module tb_t2;
     void'($value$plusargs("cut_scan=%d", cut_scan));
     rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
     stall_state = (longint'(seed) + 1) * 64'hD6E8_FEB8_6659_FD93;
-    if (directed >= 8 && directed != 14) budgets = 1;
+    if (directed >= 8 && directed != 14 && directed != 21) budgets = 1;
     hd_model_tables::build();
     model_mem = new();
     model_coder = new();
