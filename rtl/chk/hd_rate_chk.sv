@@ -5,6 +5,7 @@
 
 module hd_rate_chk
   import hd_pkg::*;
+  import hd_rate_pkg::*;
 (
     input logic                        clk,
     input logic                        rst_n,
@@ -38,7 +39,12 @@ module hd_rate_chk
     input logic [LAYERS_MAX-1:0]       searched,
     input logic [LAYERS_MAX-1:0][16:0] threshold,
     input logic [           1:0]       cache_wr_en,
-    input logic [           1:0][63:0] cache_wr_data
+    input logic [           1:0][63:0] cache_wr_data,
+    input logic [   CACHE_W-1:0]       cache_wr_index,
+    input logic [     CACHE_W:0]       load_passes,
+    input logic                        load_streamed,
+    input logic                        rest_beat,
+    input logic                        rest_known
 );
 
   // committed thresholds never rise from one searched layer to the next
@@ -99,6 +105,16 @@ module hd_rate_chk
     assert property (cache_wr_en[i] |-> cache_wr_data[i][23:15] == '0 &&
                                          cache_wr_data[i][25] == (cache_wr_data[i][47:32] != '0));
   end
+
+  // Entries go only to passes of the blocks summed so far, and none to a
+  // tile beyond the cache.
+  a_cache_in_tile :
+  assert property (cache_wr_en[0] |-> !load_streamed &&
+                   (CACHE_W + 1)'(cache_wr_index) + (CACHE_W + 1)'(cache_wr_en[1]) < load_passes);
+
+  // every beat of a table's rest has its cache index queued
+  a_rest_known :
+  assert property (rest_beat |-> rest_known);
 
   // ---------------------------------------------------------------------------
   // Sweeps

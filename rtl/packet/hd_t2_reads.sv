@@ -129,8 +129,9 @@ module hd_t2_reads
   logic entry_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // room for the eight bursts of 16 beats that port B keeps open
   hd_t2_fetch #(
-      .DEPTH   (64),
+      .DEPTH   (256),
       .REQUESTS(16),
       .RAM     (1'b1)
   ) u_fetch (

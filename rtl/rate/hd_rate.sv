@@ -41,9 +41,10 @@ module hd_rate
   logic [           4:0] beat_count;
   logic                  beat_last;
 
-  // The beats wait in a macro rather than in 4 kbit of flops.
+  // The beats wait in a macro. Eight bursts of 16 beats, the most port B
+  // keeps open for a client, need 128 words, and 256 fill the same macros.
   hd_t2_fetch #(
-      .DEPTH(64),
+      .DEPTH(256),
       .RAM  (1'b1)
   ) u_fetch (
       .clk      (clk),
@@ -118,7 +119,8 @@ module hd_rate
       .beat_valid      (beat_valid && load_busy),
       .beat_ready      (load_beat_ready),
       .beat_data       (beat_data),
-      .beat_count      (beat_count)
+      .beat_count      (beat_count),
+      .beat_last       (beat_last)
   );
 
   logic                     cache_rd_en;

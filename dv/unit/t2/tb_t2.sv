@@ -211,6 +211,28 @@ module tb_t2;
                                bytes: int'(alloc_rate.fill_bytes)});
 
   // ---------------------------------------------------------------------------
+  // Rate-stage reads at the port
+  // ---------------------------------------------------------------------------
+
+  longint rate_job_taken;
+  longint rate_first_address;
+  longint rate_last_beat;
+  int     rate_bursts;
+  int     rate_beats;
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (rd_rate.arvalid && rd_rate.arready) begin
+        if (rate_bursts == 0) rate_first_address = cycle;
+        rate_bursts++;
+      end
+      if (rd_rate.rvalid && rd_rate.rready) begin
+        rate_last_beat = cycle;
+        rate_beats++;
+      end
+    end
+
+  // ---------------------------------------------------------------------------
   // Packet sink
   // ---------------------------------------------------------------------------
 
@@ -1339,6 +1361,9 @@ module tb_t2;
       job_rate.valid  <= 1'b1;
       do @(negedge clk); while (!job_rate.ready);
       rate_began = cycle;
+      rate_job_taken = cycle;
+      rate_bursts = 0;
+      rate_beats = 0;
       @(posedge clk);
       job_rate.valid <= 1'b0;
     end else begin
@@ -1495,6 +1520,9 @@ module tb_t2;
     bound = rate_bound_clocks();
     $display("tile %0d: rate stage %0d clocks, bound %0d (%0d%%)", t, clocks, bound,
              clocks * 100 / bound);
+    $display("tile %0d: rate stage reads from clock %0d to %0d of the stage, %0d clocks from the first address to the last beat, %0d bursts, %0d beats",
+             t, rate_first_address - rate_job_taken, rate_last_beat - rate_job_taken,
+             rate_last_beat - rate_first_address + 1, rate_bursts, rate_beats);
     if (clocks > bound)
       fail($sformatf("tile %0d: rate stage takes %0d clocks, bound %0d", t, clocks, bound));
   endfunction
