@@ -335,9 +335,10 @@ close step does, and both leave with the coder's size report, which adds
 the packet to its tile-part.
 
 The run has two readers on port B, each a ``hd_t2_fetch``: one for the
-summaries and pass entries with a 64-beat memory, one for code bytes with a
-128-beat memory, enough to keep a body streaming against a read latency of
-100 clocks. Each issues a burst only with room for all its beats. A burst of
+summaries and pass entries with a 256-beat memory, one for code bytes with
+a 128-beat memory. Either holds the eight bursts of 16 beats that port B
+keeps open for a client, enough to stream against a read latency of 100
+clocks. Each issues a burst only with room for all its beats. A burst of
 either reader is offered on the port, pass entries first, and the reader of
 every burst taken is queued (up to 64 bursts), so each returning beat goes
 to the reader of the oldest open burst. The body reads and the end steps of
@@ -802,12 +803,12 @@ The ports of the two units are listed below. Every unit also has ``clk``,
      - Tile completion
 
 Each of the engine's readers queues up to 16 byte ranges, keeps its beats
-in a two-port memory (64 beats for pass entries, 128 for code bytes) ahead
+in a two-port memory (256 beats for pass entries, 128 for code bytes) ahead
 of four in flops, and issues a burst only with room for all of its beats,
 so ``RREADY`` is never low while read data is offered. A burst may follow
 the one being accepted in the next clock, so a run of one-beat reads takes
 one clock each while ``ARREADY`` is high. ``hd_rate`` uses the same reader
-with a 32-beat queue in flops.
+with a 256-beat memory.
 
 6. Memories
 ===========
@@ -844,9 +845,9 @@ and block records (rate stage datasheet).
      - ``hd_ram_2p``, ``hd_fifo``
      - 2 x 2P 64x22 + 2P 64x32
    * - Reader beats, pass entries
-     - 64 x 128 bits, and 4 x 128 bits in flops
+     - 256 x 128 bits, and 4 x 128 bits in flops
      - ``hd_ram_2p``, ``hd_fifo``
-     - 4 x 2P 64x32
+     - 4 x 2P 256x32
    * - Reader beats, code bytes
      - 128 x 128 bits, and 4 x 128 bits in flops
      - ``hd_ram_2p``, ``hd_fifo``

@@ -62,11 +62,22 @@ every pass. The modules of the stage are listed below.
 1.1 Loading
 -----------
 
-The loader reads every block summary and keeps the pass count, the zero
-bit-planes and the block's first index in the pass cache in its block
-record. When the tile holds at most 8,192 passes, the pass entries follow
-into the cache, two a beat. Otherwise each window is read from the tile
-slot when it is needed, at two passes a beat. A window whose scan stops
+The loader reads the head of every block's pass table, the summary and
+the first 30 entries, as one burst of up to 16 beats that stops at a 4 KB
+page end. It keeps the pass count, the zero bit-planes and the block's
+first index in the pass cache in its block record, and writes the head's
+entries into the cache, two a beat. After the last head it asks for the
+rest of each table, and the cache index of every rest waits in a queue of
+eight in request order. A tile of more than 8,192 passes writes no entry,
+and each window is then read from the tile slot when it is needed, at two
+passes a beat.
+
+The stage's port B reader keeps 256 beats in a two-port memory and issues
+a burst only with room for all of it. Port B keeps at most eight bursts of
+a client open, so at one beat a clock the load covers a read latency of up
+to about 110 clocks on bursts of 16 beats. A shorter burst carries fewer
+beats in the same time, which is why the summary comes in one burst with
+the first entries. A window whose scan stops
 early is dropped, and the next window is asked for at once, while the rest
 of the dropped one still arrives. ``hd_rate_port`` counts the streamed
 windows up to their last beats, so a cut byte is asked for only after
@@ -482,7 +493,7 @@ wrappers.
      - 4,096 x 39 bits
      - ``hd_ram_1p``
    * - Port B read beats (``hd_t2_fetch``)
-     - 64 x 128 bits
+     - 256 x 128 bits
      - ``hd_ram_2p``
    * - Coder nodes
      - as in the packet stage datasheet, section 6

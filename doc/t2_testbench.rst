@@ -42,7 +42,8 @@ The files of the testbench are listed below.
        packet sink and scoreboard
    * - ``t2_mem.sv``
      - DRAM model behind one read client, with random ``ARREADY``, read
-       latency and data stalls
+       latency and data stalls, and optionally port B's limit of open
+       bursts
    * - ``files.f``, ``tests.list``
      - Verilator file list and the test lines
 
@@ -251,6 +252,14 @@ The directed tiles of ``+directed`` are listed below.
        60,000, above the first bisection threshold, and the one layer has
        a budget 1,000 bytes above the lossless size, so every threshold
        sweep after the first has no window to scan.
+   * - 21
+     - A 32 x 32 tile of one component with no levels, 4 x 4 blocks and one
+       layer without a budget, after the top-level ROI tile whose
+       pass-table load the rate stage's bound covers. The upper five block
+       rows have Mb + s of 37 and the others Mb of 18, every block has
+       three zero bit-planes (block 0 has four), so the tile holds 5,029
+       passes. With ``+passes=109`` the table stride is that of the
+       top-level tile, 896 bytes.
 
 4. Checks
 =========
@@ -317,8 +326,11 @@ line. The checks are listed below.
        start to its total, for the tile's N_B blocks and N_P packets (the
        target cost of the rate stage datasheet, section 1.3)
    * - Rate stage clocks
-     - With ``+rate_bound=1``, the rate stage's clocks of a tile are held to
-       the bound of the encoder specification, section 10.6
+     - With ``+rate_bound=1``, the rate stage's clocks of a tile, from the
+       job's acceptance to its result, are held to the bound of the
+       encoder specification, section 10.6. The rate stage's reads are
+       reported too, from its first address to its last beat, with their
+       bursts and beats
    * - Read port
      - ``ARADDR`` 16-byte aligned, at most 16 beats, no burst across 4 KB,
        ``RREADY`` never low with read data
@@ -374,6 +386,13 @@ The plusargs are listed below.
    * - ``+stall=P``, ``+latency=N``
      - 30, 20
      - Percent of stalled clocks on every channel, largest read latency
+   * - ``+exact=1``
+     - 0
+     - Every burst answered exactly ``+latency`` clocks after its address
+   * - ``+bursts=N``
+     - none
+     - At most N bursts of a client open, and the address a clock later,
+       as port B's read arbiter gives them (N = 8 for the encoder)
    * - ``+reset_tile=N``, ``+reset_delay=N``
      - none, 3000
      - Reset in the middle of tile N after the given clocks, then the tile
@@ -500,6 +519,9 @@ The tests of ``tests.list`` are listed below. They run with
    * - ``t2_stream_budget_s77``, ``t2_stream_cost_s78``
      - Directed tile 19 beyond the pass cache, byte-exact, and with the
        clock bound at two passes a beat (a known failure)
+   * - ``t2_roi_load_s82``
+     - Directed tile 21 with the rate-stage clock bound, port B answering
+       exactly 100 clocks after each address with eight bursts open
    * - ``t2_cut_trials_s79``
      - Directed tile 12 with budgets of 4,388 to 4,400 bytes, so that a cut
        is kept at its third trial (design review V5)
