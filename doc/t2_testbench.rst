@@ -563,6 +563,11 @@ on the commit that adds them. The results are listed below.
      - fail, known issue
      - The rate stage ends the cut after two trials and gives layer 1 no
        contribution
+   * - ``t2_roi_load_s82``
+     - pass
+     - Rate stage 5,041 clocks against the bound of 5,537 on commit
+       1c61e7c, its reads 3,354 clocks from the first address to the last
+       beat, in 210 bursts of 2,591 beats
 
 Each tile line of a log ends with the packet stage's clocks, from the job
 handshake to the last packet byte, and the last lines give their sum over
