@@ -50,6 +50,8 @@ module tb_t2;
   int              tiles = 4;
   int              stall_pct = 30;
   int              latency = 20;
+  int              exact_latency = 0;
+  int              port_bursts = 0;
   int              chain = 1;
   int              max_passes = 40;
   int              directed = 0;
@@ -139,6 +141,8 @@ module tb_t2;
       .axi      (rd_rate),
       .stall_pct(stall_pct),
       .latency  (latency),
+      .exact    (exact_latency != 0),
+      .bursts   (port_bursts),
       .seed     (seed)
   );
 
@@ -150,6 +154,8 @@ module tb_t2;
       .axi      (rd_t2),
       .stall_pct(stall_pct),
       .latency  (latency),
+      .exact    (exact_latency != 0),
+      .bursts   (port_bursts),
       .seed     (seed)
   );
 
@@ -203,6 +209,28 @@ module tb_t2;
                                block: int'(alloc_rate.fill_block),
                                passes: int'(alloc_rate.fill_passes),
                                bytes: int'(alloc_rate.fill_bytes)});
+
+  // ---------------------------------------------------------------------------
+  // Rate-stage reads at the port
+  // ---------------------------------------------------------------------------
+
+  longint rate_job_taken;
+  longint rate_first_address;
+  longint rate_last_beat;
+  int     rate_bursts;
+  int     rate_beats;
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (rd_rate.arvalid && rd_rate.arready) begin
+        if (rate_bursts == 0) rate_first_address = cycle;
+        rate_bursts++;
+      end
+      if (rd_rate.rvalid && rd_rate.rready) begin
+        rate_last_beat = cycle;
+        rate_beats++;
+      end
+    end
 
   // ---------------------------------------------------------------------------
   // Packet sink
@@ -431,6 +459,10 @@ module tb_t2;
       roi_geometry();
       return;
     end
+    if (directed == 21) begin
+      roi_load_geometry();
+      return;
+    end
     ncomp = (directed == 13) ? 3 : 1;
     tx0 = 0;
     ty0 = 0;
@@ -506,6 +538,31 @@ module tb_t2;
       for (int r = 0; r < 6; r++) begin
         ppx[c][r] = (r == 0) ? 2 : 3;
         ppy[c][r] = (r == 0) ? 2 : 3;
+      end
+    end
+  endfunction
+
+  // Tile 21 follows the top-level ROI tile of the pass-table load: 32 x 32,
+  // no levels, 4 x 4 blocks, one layer without a budget
+  function automatic void roi_load_geometry();
+    ncomp = 1;
+    tx0 = 0;
+    ty0 = 0;
+    tx1 = 32;
+    ty1 = 32;
+    layers = 1;
+    prog = 0;
+    sop = 1'b0;
+    eph = 1'b0;
+    tp_split = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = 0;
+      xcb[c] = 2;
+      ycb[c] = 2;
+      style[c] = 0;
+      for (int r = 0; r < 6; r++) begin
+        ppx[c][r] = 15;
+        ppy[c][r] = 15;
       end
     end
   endfunction
@@ -587,6 +644,12 @@ module tb_t2;
       b.zero_planes = (b.index % ((directed == 19) ? 4 : 16) == 0) ? rnd(0, 2) : rnd(40, 47);
       b.passes = min_int(max_passes, 3 * (rnd(48, 50) - b.zero_planes) - 2);
     end
+    // Mb + s of 37 in the upper five block rows and Mb of 18 below, three
+    // zero bit-planes (four in block 0), so 5,029 passes in all
+    if (directed == 21) begin
+      b.zero_planes = (b.index == 0) ? 4 : 3;
+      b.passes = 3 * (((b.index < 40) ? 37 : 18) - b.zero_planes) - 2;
+    end
     b.area_overflow = 0;
     b.hull_points = 0;
     b.length = new[b.passes];
@@ -604,7 +667,7 @@ module tb_t2;
           (j == 4) ? 2 : 40;
       if (directed == 8) step = rnd(25, 45);
       if (ones) step = (1 << rnd(1, 6)) - 1;
-      if (directed == 18 || directed == 19) step = (rnd(0, 19) == 0) ? rnd(100, 400) : rnd(1, 40);
+      if (directed >= 18 && directed != 20) step = (rnd(0, 19) == 0) ? rnd(100, 400) : rnd(1, 40);
       length += step;
       b.length[j] = length;
       b.term[j]   = ends_segment(b.style, j, b.passes);
@@ -1298,6 +1361,9 @@ module tb_t2;
       job_rate.valid  <= 1'b1;
       do @(negedge clk); while (!job_rate.ready);
       rate_began = cycle;
+      rate_job_taken = cycle;
+      rate_bursts = 0;
+      rate_beats = 0;
       @(posedge clk);
       job_rate.valid <= 1'b0;
     end else begin
@@ -1454,6 +1520,9 @@ module tb_t2;
     bound = rate_bound_clocks();
     $display("tile %0d: rate stage %0d clocks, bound %0d (%0d%%)", t, clocks, bound,
              clocks * 100 / bound);
+    $display("tile %0d: rate stage reads from clock %0d to %0d of the stage, %0d clocks from the first address to the last beat, %0d bursts, %0d beats",
+             t, rate_first_address - rate_job_taken, rate_last_beat - rate_job_taken,
+             rate_last_beat - rate_first_address + 1, rate_bursts, rate_beats);
     if (clocks > bound)
       fail($sformatf("tile %0d: rate stage takes %0d clocks, bound %0d", t, clocks, bound));
   endfunction
@@ -1675,6 +1744,8 @@ module tb_t2;
     void'($value$plusargs("tiles=%d", tiles));
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("exact=%d", exact_latency));
+    void'($value$plusargs("bursts=%d", port_bursts));
     void'($value$plusargs("chain=%d", chain));
     void'($value$plusargs("passes=%d", max_passes));
     void'($value$plusargs("directed=%d", directed));
@@ -1706,7 +1777,7 @@ module tb_t2;
     void'($value$plusargs("cut_scan=%d", cut_scan));
     rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
     stall_state = (longint'(seed) + 1) * 64'hD6E8_FEB8_6659_FD93;
-    if (directed >= 8 && directed != 14) budgets = 1;
+    if (directed >= 8 && directed != 14 && directed != 21) budgets = 1;
     hd_model_tables::build();
     model_mem = new();
     model_coder = new();
