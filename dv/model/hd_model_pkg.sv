@@ -15,10 +15,10 @@ package hd_model_pkg;
   typedef byte unsigned bytes_t[$];
 
   typedef struct {
-    int x0;
-    int y0;
-    int x1;
-    int y1;
+    longint x0;
+    longint y0;
+    longint x1;
+    longint y1;
   } box_t;
 
   // One symbol of the lane stream, as hd_bpc hands it to hd_mq
@@ -81,11 +81,13 @@ package hd_model_pkg;
   // Small arithmetic helpers
   // ---------------------------------------------------------------------------
 
-  function automatic int floor_div_pow2(int value, int shift);
+  // Reference-grid values are 32-bit unsigned and their sums reach 2^33,
+  // so every coordinate of the model is held in 64 bits.
+  function automatic longint floor_div_pow2(longint value, int shift);
     return value >>> shift;
   endfunction
 
-  function automatic int ceil_div_pow2(int value, int shift);
+  function automatic longint ceil_div_pow2(longint value, int shift);
     return -((-value) >>> shift);
   endfunction
 
@@ -94,9 +96,17 @@ package hd_model_pkg;
   endfunction
 
   // cells(lo, hi, e) of the block numbering rule
-  function automatic int cells(int lo, int hi, int exponent);
+  function automatic int cells(longint lo, longint hi, int exponent);
     if (hi <= lo) return 0;
-    return ceil_div_pow2(hi, exponent) - floor_div_pow2(lo, exponent);
+    return int'(ceil_div_pow2(hi, exponent) - floor_div_pow2(lo, exponent));
+  endfunction
+
+  function automatic longint min_long(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic longint max_long(longint a, longint b);
+    return (a > b) ? a : b;
   endfunction
 
   function automatic int min_int(int a, int b);

@@ -9,10 +9,10 @@ class hd_model_band;
   int band;
   int nb;
   int order;
-  int x0;
-  int y0;
-  int x1;
-  int y1;
+  longint x0;
+  longint y0;
+  longint x1;
+  longint y1;
   int xcb;
   int ycb;
   int eps;
@@ -20,18 +20,18 @@ class hd_model_band;
   int mb;
   int log_weight;
   int data[];
-  int grid_x0;
-  int grid_y0;
+  longint grid_x0;
+  longint grid_y0;
   int cols;
   int rows;
   int first_block;
 
   function int width();
-    return (x1 > x0 && y1 > y0) ? x1 - x0 : 0;
+    return (x1 > x0 && y1 > y0) ? int'(x1 - x0) : 0;
   endfunction
 
   function int height();
-    return (x1 > x0 && y1 > y0) ? y1 - y0 : 0;
+    return (x1 > x0 && y1 > y0) ? int'(y1 - y0) : 0;
   endfunction
 endclass
 
@@ -73,10 +73,10 @@ class hd_model_tile;
   // ---------------------------------------------------------------------------
 
   int                levels_max;
-  int                res_x0            [ COMPS_MAX] [6];
-  int                res_y0            [ COMPS_MAX] [6];
-  int                res_x1            [ COMPS_MAX] [6];
-  int                res_y1            [ COMPS_MAX] [6];
+  longint            res_x0            [ COMPS_MAX] [6];
+  longint            res_y0            [ COMPS_MAX] [6];
+  longint            res_x1            [ COMPS_MAX] [6];
+  longint            res_y1            [ COMPS_MAX] [6];
   int                prec_cols         [ COMPS_MAX] [6];
   int                prec_rows         [ COMPS_MAX] [6];
   hd_model_band      bands             [ COMPS_MAX] [$];
@@ -186,10 +186,10 @@ class hd_model_tile;
       bands[c].delete();
       for (int r = 0; r <= n; r++) begin
         shift = n - r;
-        res_x0[c][r] = ceil_div_long(job.tx0, shift);
-        res_y0[c][r] = ceil_div_long(job.ty0, shift);
-        res_x1[c][r] = ceil_div_long(job.tx1, shift);
-        res_y1[c][r] = ceil_div_long(job.ty1, shift);
+        res_x0[c][r] = ceil_div_pow2(job.tx0, shift);
+        res_y0[c][r] = ceil_div_pow2(job.ty0, shift);
+        res_x1[c][r] = ceil_div_pow2(job.tx1, shift);
+        res_y1[c][r] = ceil_div_pow2(job.ty1, shift);
         prec_cols[c][r] = cells(res_x0[c][r], res_x1[c][r], cfg.ppx[r]);
         prec_rows[c][r] = cells(res_y0[c][r], res_y1[c][r], cfg.ppy[r]);
         if (prec_rows[c][r] == 0) prec_cols[c][r] = 0;
@@ -204,10 +204,10 @@ class hd_model_tile;
           b.order = (r == 0) ? 0 : 3 * (r - 1) + band;
           xo = (band == 1 || band == 3) ? (1 << b.nb) / 2 : 0;
           yo = (band == 2 || band == 3) ? (1 << b.nb) / 2 : 0;
-          b.x0 = ceil_div_long(job.tx0 - xo, b.nb);
-          b.y0 = ceil_div_long(job.ty0 - yo, b.nb);
-          b.x1 = ceil_div_long(job.tx1 - xo, b.nb);
-          b.y1 = ceil_div_long(job.ty1 - yo, b.nb);
+          b.x0 = ceil_div_pow2(job.tx0 - xo, b.nb);
+          b.y0 = ceil_div_pow2(job.ty0 - yo, b.nb);
+          b.x1 = ceil_div_pow2(job.tx1 - xo, b.nb);
+          b.y1 = ceil_div_pow2(job.ty1 - yo, b.nb);
           b.xcb = min_int(cfg.xcb, (r == 0) ? cfg.ppx[r] : cfg.ppx[r] - 1);
           b.ycb = min_int(cfg.ycb, (r == 0) ? cfg.ppy[r] : cfg.ppy[r] - 1);
           set_quantizer(c, b);
@@ -231,10 +231,10 @@ class hd_model_tile;
             blk.res = r;
             blk.band = band;
             blk.nb = b.nb;
-            blk.x0 = max_int((b.grid_x0 + i) << b.xcb, b.x0);
-            blk.y0 = max_int((b.grid_y0 + j) << b.ycb, b.y0);
-            blk.width = min_int((b.grid_x0 + i + 1) << b.xcb, b.x1) - blk.x0;
-            blk.height = min_int((b.grid_y0 + j + 1) << b.ycb, b.y1) - blk.y0;
+            blk.x0 = max_long((b.grid_x0 + i) << b.xcb, b.x0);
+            blk.y0 = max_long((b.grid_y0 + j) << b.ycb, b.y0);
+            blk.width = int'(min_long((b.grid_x0 + i + 1) << b.xcb, b.x1) - blk.x0);
+            blk.height = int'(min_long((b.grid_y0 + j + 1) << b.ycb, b.y1) - blk.y0);
             blk.xcb = b.xcb;
             blk.ycb = b.ycb;
             blk.mb = b.mb;
@@ -248,10 +248,6 @@ class hd_model_tile;
         end
       end
     end
-  endfunction
-
-  static function int ceil_div_long(longint value, int shift);
-    return int'(-((-value) >>> shift));
   endfunction
 
   // Exponent, mantissa, magnitude bits and log weight of a band
@@ -278,14 +274,14 @@ class hd_model_tile;
     hd_model_comp_cfg cfg;
     hd_model_precinct prc;
     hd_model_band     b;
-    int               px0;
-    int               py0;
+    longint           px0;
+    longint           py0;
     int               size_x;
     int               size_y;
-    int               rx0;
-    int               ry0;
-    int               rx1;
-    int               ry1;
+    longint           rx0;
+    longint           ry0;
+    longint           rx1;
+    longint           ry1;
     int               bi;
     tag_nodes = 0;
     for (int c = 0; c < job.ncomp; c++) begin
@@ -307,10 +303,10 @@ class hd_model_tile;
             b = bands[c][k];
             if (b.res != r) continue;
             prc.band[prc.bands] = b;
-            rx0 = max_int(px0 << size_x, b.x0);
-            ry0 = max_int(py0 << size_y, b.y0);
-            rx1 = min_int((px0 + 1) << size_x, b.x1);
-            ry1 = min_int((py0 + 1) << size_y, b.y1);
+            rx0 = max_long(px0 << size_x, b.x0);
+            ry0 = max_long(py0 << size_y, b.y0);
+            rx1 = min_long((px0 + 1) << size_x, b.x1);
+            ry1 = min_long((py0 + 1) << size_y, b.y1);
             prc.cols[prc.bands] = 0;
             prc.rows[prc.bands] = 0;
             if (rx1 > rx0 && ry1 > ry0) begin
@@ -318,8 +314,8 @@ class hd_model_tile;
               prc.rows[prc.bands] = cells(ry0, ry1, b.ycb);
               for (int y = 0; y < prc.rows[prc.bands]; y++)
               for (int x = 0; x < prc.cols[prc.bands]; x++) begin
-                bi = (floor_div_pow2(ry0, b.ycb) + y - b.grid_y0) * b.cols +
-                    floor_div_pow2(rx0, b.xcb) + x - b.grid_x0;
+                bi = int'((floor_div_pow2(ry0, b.ycb) + y - b.grid_y0) * b.cols +
+                          floor_div_pow2(rx0, b.xcb) + x - b.grid_x0);
                 prc.blocks[prc.bands].push_back(b.first_block + bi);
               end
               prc.inclusion[prc.bands]   = new(prc.cols[prc.bands], prc.rows[prc.bands]);
@@ -378,13 +374,14 @@ class hd_model_tile;
   // Input, component transform and wavelet transform
   // ---------------------------------------------------------------------------
 
-  function int read_sample(int c, int x, int y);
+  function int read_sample(int c, longint x, longint y);
     hd_model_comp_cfg        cfg;
     int unsigned             addr;
     logic             [15:0] raw;
     int                      value;
     cfg   = job.comp[c];
-    addr  = cfg.base + int'(longint'(y - job.yosiz) * cfg.stride) + 2 * (x - job.xosiz);
+    addr  = 32'(longint'(cfg.base) + (y - longint'(job.yosiz)) * longint'(cfg.stride) +
+                2 * (x - longint'(job.xosiz)));
     raw   = mem.read16(addr);
     value = int'(raw & ((32'd1 << cfg.precision) - 1));
     if (cfg.is_signed) begin
@@ -408,7 +405,7 @@ class hd_model_tile;
       planes[c] = new[width * height];
       for (int y = 0; y < height; y++)
       for (int x = 0; x < width; x++)
-      planes[c][y*width+x] = read_sample(c, int'(job.tx0) + x, int'(job.ty0) + y);
+      planes[c][y*width+x] = read_sample(c, job.tx0 + x, job.ty0 + y);
     end
     for (int c = 0; c < job.ncomp; c++) begin
       if (job.mct && c < 3) continue;
@@ -484,10 +481,10 @@ class hd_model_tile;
     hd_model_comp_cfg cfg;
     int               cur    [];
     int               line   [];
-    int               u0;
-    int               u1;
-    int               v0;
-    int               v1;
+    longint           u0;
+    longint           u1;
+    longint           v0;
+    longint           v1;
     int               width;
     int               height;
     int               r;
@@ -500,8 +497,8 @@ class hd_model_tile;
       u1 = res_x1[c][r];
       v0 = res_y0[c][r];
       v1 = res_y1[c][r];
-      width = u1 - u0;
-      height = v1 - v0;
+      width = int'(u1 - u0);
+      height = int'(v1 - v0);
       if (width > 0 && height > 0) begin
         line = new[height];
         for (int x = 0; x < width; x++) begin
@@ -554,7 +551,7 @@ class hd_model_tile;
   // Quantization and region of interest
   // ---------------------------------------------------------------------------
 
-  function bit in_roi(hd_model_band b, int x, int y);
+  function bit in_roi(hd_model_band b, longint x, longint y);
     int margin;
     int xo;
     int yo;
@@ -564,10 +561,10 @@ class hd_model_tile;
     yo = (b.band == 2 || b.band == 3) ? (1 << b.nb) / 2 : 0;
     for (int k = 0; k < ROI_RECTS; k++) begin
       if (!job.roi_enable[k]) continue;
-      if (x < max_int(int'(((job.tx0 + job.roi_x0[k] - xo) >>> b.nb)) - margin, b.x0)) continue;
-      if (x >= min_int(ceil_div_long(job.tx0 + job.roi_x1[k] - xo, b.nb) + margin, b.x1)) continue;
-      if (y < max_int(int'(((job.ty0 + job.roi_y0[k] - yo) >>> b.nb)) - margin, b.y0)) continue;
-      if (y >= min_int(ceil_div_long(job.ty0 + job.roi_y1[k] - yo, b.nb) + margin, b.y1)) continue;
+      if (x < max_long(floor_div_pow2(job.tx0 + job.roi_x0[k] - xo, b.nb) - margin, b.x0)) continue;
+      if (x >= min_long(ceil_div_pow2(job.tx0 + job.roi_x1[k] - xo, b.nb) + margin, b.x1)) continue;
+      if (y < max_long(floor_div_pow2(job.ty0 + job.roi_y0[k] - yo, b.nb) - margin, b.y0)) continue;
+      if (y >= min_long(ceil_div_pow2(job.ty0 + job.roi_y1[k] - yo, b.nb) + margin, b.y1)) continue;
       return 1;
     end
     return 0;
@@ -597,8 +594,9 @@ class hd_model_tile;
   function void quantize();
     hd_model_band  b;
     hd_model_block blk;
-    int            bx;
-    int            by;
+    longint        bx;
+    longint        by;
+    int            index;
     coef_overflow = 0;
     foreach (blocks[k]) begin
       blk = blocks[k];
@@ -608,7 +606,8 @@ class hd_model_tile;
       for (int x = 0; x < blk.width; x++) begin
         bx = blk.x0 + x;
         by = blk.y0 + y;
-        blk.words[y*blk.width+x] = quantize_one(b, b.data[(by-b.y0)*b.width()+bx-b.x0]);
+        index = (by - b.y0) * b.width() + bx - b.x0;
+        blk.words[y*blk.width+x] = quantize_one(b, b.data[index]);
         blk.words[y*blk.width+x][COEF_ROI_BIT] = in_roi(b, bx, by);
       end
     end
@@ -1555,12 +1554,12 @@ class hd_model_tile;
     ppy = job.comp[c].ppy[r];
     mask_x = (longint'(1) << (ppx + shift)) - 1;
     mask_y = (longint'(1) << (ppy + shift)) - 1;
-    if (!((y & mask_y) == 0 || (y == job.ty0 && ((longint'(res_y0[c][r]) << shift) & mask_y) != 0)))
+    if (!((y & mask_y) == 0 || (y == job.ty0 && ((res_y0[c][r] << shift) & mask_y) != 0)))
       return;
-    if (!((x & mask_x) == 0 || (x == job.tx0 && ((longint'(res_x0[c][r]) << shift) & mask_x) != 0)))
+    if (!((x & mask_x) == 0 || (x == job.tx0 && ((res_x0[c][r] << shift) & mask_x) != 0)))
       return;
-    i = int'(ceil_div_long(x, shift) >> ppx) - (res_x0[c][r] >> ppx);
-    j = int'(ceil_div_long(y, shift) >> ppy) - (res_y0[c][r] >> ppy);
+    i = int'((ceil_div_pow2(x, shift) >> ppx) - (res_x0[c][r] >> ppx));
+    j = int'((ceil_div_pow2(y, shift) >> ppy) - (res_y0[c][r] >> ppy));
     for (int l = 0; l < job.layers; l++)
     order.push_back('{layer: l, res: r, comp: c, precinct: j * prec_cols[c][r] + i});
   endfunction
