@@ -252,6 +252,47 @@ The directed tiles of ``+directed`` are listed below.
        a budget 1,000 bytes above the lossless size, so every threshold
        sweep after the first has no window to scan.
 
+3.6 Tiles Far from the Origin
+-----------------------------
+
+``+grid`` places the tile on the reference grid away from the origin. The
+descriptor then carries its own image and tile grid, and the testbench
+checks that the model's tile bounds equal its own. Values 1 to 6 are one
+8-bit component with 4 x 4 blocks and one layer in the order of ``+prog``
+(LRCP by default), as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Value
+     - Tile
+   * - 1
+     - A 4 x 4 tile without levels from x = 0x40007 (Xsiz 0x4000B, XOsiz
+       0x40007, XTOsiz 0x40003, XTsiz 16) with 16 x 16 precincts, so its
+       blocks are the second and third of precinct 0x4000
+   * - 2
+     - Tile 1 in y
+   * - 3
+     - A 4 x 4 tile at one level with 4 x 4 precincts from x = 0xFFFFFFFB
+       (Xsiz 0xFFFFFFFF, XOsiz 0xFFFFFFFB, XTOsiz 0xFFFFFFF7, XTsiz 8), so
+       its last code blocks end at the last cell of the grid
+   * - 4
+     - Tile 3 in y, without levels
+   * - 5
+     - A 31 x 8 tile of 8 x 8 blocks in tile column 15 of 16 (Xsiz
+       0xFFFFFFFF, XOsiz 0xFFFFFE05, XTOsiz 0xFFFFFE00, XTsiz 0x20), from
+       0xFFFFFFE0 to the end of the grid, at the levels of ``+levels``
+       (0 by default)
+   * - 6
+     - Tile 3 without levels at the corner of the grid in x and y
+   * - 7
+     - Random tiles of section 3.1 moved on the 32-bit grid: in each
+       direction a sixth each just below a multiple of 2^16, of 2^20, of
+       2^30 and of 2^31 so that the tile crosses it, against the end of the
+       grid, and anywhere. The tile grid starts up to 64 samples before the
+       tile.
+
 4. Checks
 =========
 
@@ -368,6 +409,9 @@ The plusargs are listed below.
    * - ``+directed=N``
      - 0
      - Directed tile of section 3.5
+   * - ``+grid=N``
+     - 0
+     - Tile far from the origin of section 3.6
    * - ``+every=N``
      - random
      - Every-pass flag of every layer with ``+chain=0``
@@ -506,6 +550,15 @@ The tests of ``tests.list`` are listed below. They run with
    * - ``t2_rate_sweep_bound_s76``
      - Directed tile 20 and its sweep clocks (design review V1), a known
        failure while each packet is walked twice
+   * - ``t2_grid_precinct_x_s82`` to ``t2_grid_last_column_s86``
+     - Grid tiles 1 to 5
+   * - ``t2_grid_corner_rpcl_s87``, ``t2_grid_corner_pcrl_s88``,
+       ``t2_grid_corner_cprl_s89``
+     - Grid tile 6 in RPCL, PCRL and CPRL
+   * - ``t2_grid_far_s90``, ``t2_grid_far_direct_s91``,
+       ``t2_grid_far_budget_s92``
+     - Grid tiles 7 through the chain, with ``hd_t2`` alone and with
+       budgets and the 97% rule
 
 The ``regress.list`` of the folder (``make regress``) holds longer seeds of
 the budgeted kinds, sixteen budgeted layers (``t2_budget_layers16_s70``,

@@ -78,6 +78,7 @@ module tb_t2;
   int              rate_bound = 0;
   int              cut_scan = 0;
   int              cut_shapes;
+  int              grid = 0;
   longint          limit = 4_000_000;
 
   // Count that tile 17's cut keeps: 0x1FF would end its header on 0xFF
@@ -284,6 +285,18 @@ module tb_t2;
   longint          ty0;
   longint          tx1;
   longint          ty1;
+  longint          xsiz;
+  longint          ysiz;
+  longint          xosiz;
+  longint          yosiz;
+  longint          xtsiz;
+  longint          ytsiz;
+  longint          xtosiz;
+  longint          ytosiz;
+  int              tile_col;
+  int              tile_row;
+  int              tiles_x;
+  int              tiles_y;
   int              levels     [4];
   int              xcb        [4];
   int              ycb        [4];
@@ -327,13 +340,16 @@ module tb_t2;
   // Descriptor words as software writes them, for the model's job decoder
   function automatic void descriptor(ref logic [31:0] words[128]);
     foreach (words[i]) words[i] = '0;
-    words[0]  = 32'(tx1);
-    words[1]  = 32'(ty1);
-    words[2]  = 32'(tx0);
-    words[3]  = 32'(ty0);
-    words[4]  = 32'(tx1);
-    words[5]  = 32'(ty1);
-    words[9]  = {16'd1, 16'd1};
+    words[0]  = 32'(xsiz);
+    words[1]  = 32'(ysiz);
+    words[2]  = 32'(xosiz);
+    words[3]  = 32'(yosiz);
+    words[4]  = 32'(xtsiz);
+    words[5]  = 32'(ytsiz);
+    words[6]  = 32'(xtosiz);
+    words[7]  = 32'(ytosiz);
+    words[8]  = {16'(tile_row), 16'(tile_col)};
+    words[9]  = {16'(tiles_y), 16'(tiles_x)};
     words[10] = 32'(ncomp) | (32'(prog) << 4) | (32'(layers) << 8) | (32'(sop) << 13) |
         (32'(eph) << 14) | (32'd1 << 15) | (32'd1 << 16) | (32'(tp_split) << 17);
     for (int l = 0; l < 16; l++) words[22+l] = budget[l];
@@ -351,6 +367,9 @@ module tb_t2;
     logic [31:0] words[128];
     descriptor(words);
     mjob = new(words);
+    if (mjob.tx0 != tx0 || mjob.ty0 != ty0 || mjob.tx1 != tx1 || mjob.ty1 != ty1)
+      fail($sformatf("model tile %0h %0h %0h %0h, testbench %0h %0h %0h %0h", mjob.tx0, mjob.ty0,
+                     mjob.tx1, mjob.ty1, tx0, ty0, tx1, ty1));
     tile = new(mjob, model_mem, model_coder);
     tile.build_geometry();
     tile.build_precincts();
@@ -409,6 +428,151 @@ module tb_t2;
     if (force_layers > 0 && !directed) layers = force_layers;
     if (force_levels >= 0 && !directed) for (int c = 0; c < 4; c++) levels[c] = force_levels;
     if (directed >= 9) directed_geometry();
+    single_tile_image();
+    if (grid == 7) far_geometry();
+    else if (grid != 0) grid_geometry();
+  endfunction
+
+  // The image is the tile, in tile column and row 0
+  function automatic void single_tile_image();
+    xsiz = tx1;
+    ysiz = ty1;
+    xosiz = tx0;
+    yosiz = ty0;
+    xtsiz = tx1;
+    ytsiz = ty1;
+    xtosiz = 0;
+    ytosiz = 0;
+    tile_col = 0;
+    tile_row = 0;
+    tiles_x = 1;
+    tiles_y = 1;
+  endfunction
+
+  // Tile bounds of the encoder specification, section 1
+  function automatic void tile_bounds();
+    tx0 = (xtosiz + tile_col * xtsiz > xosiz) ? xtosiz + tile_col * xtsiz : xosiz;
+    ty0 = (ytosiz + tile_row * ytsiz > yosiz) ? ytosiz + tile_row * ytsiz : yosiz;
+    tx1 = (xtosiz + (tile_col + 1) * xtsiz < xsiz) ? xtosiz + (tile_col + 1) * xtsiz : xsiz;
+    ty1 = (ytosiz + (tile_row + 1) * ytsiz < ysiz) ? ytosiz + (tile_row + 1) * ytsiz : ysiz;
+  endfunction
+
+  // Tiles far from the origin of the reference grid, one 4 x 4 block size
+  // and one layer each:
+  //  1 a 4 x 4 tile at x 0x40007 without levels, whose blocks are the second
+  //    and third of precinct 0x4000 (16-sample precincts)
+  //  2 tile 1 in y
+  //  3 a 4 x 4 tile at one level with 4-sample precincts, ending at the last
+  //    column of the grid, 0xFFFFFFFE
+  //  4 tile 3 in y without levels
+  //  5 a 31 x 8 tile of 8 x 8 blocks in tile column 15 of 16, from
+  //    0xFFFFFFE0 to the end of the grid
+  //  6 tile 3 without levels at the corner of the grid, in x and y, in the
+  //    order of +prog
+  function automatic void grid_geometry();
+    bit in_y;
+    ncomp = 1;
+    layers = 1;
+    prog = (force_prog >= 0) ? force_prog : 0;
+    sop = (force_sop >= 0) ? 1'(force_sop) : 1'b0;
+    eph = (force_eph >= 0) ? 1'(force_eph) : 1'b0;
+    tp_split = (force_tp >= 0 && prog != 3) ? 1'(force_tp) : 1'b0;
+    in_y = grid == 2 || grid == 4;
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = (grid == 3) ? 1 : 0;
+      xcb[c] = (grid == 5) ? 3 : 2;
+      ycb[c] = xcb[c];
+      style[c] = (force_style >= 0) ? force_style & style_mask : 0;
+      for (int r = 0; r < 6; r++) begin
+        ppx[c][r] = (grid <= 2) ? 4 : (grid == 5) ? 15 : 2;
+        ppy[c][r] = ppx[c][r];
+      end
+    end
+    if (grid == 5 && force_levels >= 0) for (int c = 0; c < 4; c++) levels[c] = force_levels;
+    single_tile_image();
+    case (grid)
+      1, 2: begin
+        xsiz = 'h4000B;
+        xosiz = 'h40007;
+        xtosiz = 'h40003;
+        xtsiz = 16;
+        ysiz = 4;
+        yosiz = 0;
+        ytosiz = 0;
+        ytsiz = 4;
+      end
+      5: begin
+        xsiz = 'hFFFF_FFFF;
+        xosiz = 'hFFFF_FE05;
+        xtosiz = 'hFFFF_FE00;
+        xtsiz = 'h20;
+        tile_col = 15;
+        tiles_x = 16;
+        ysiz = 8;
+        yosiz = 0;
+        ytosiz = 0;
+        ytsiz = 8;
+      end
+      default: begin
+        xsiz = 'hFFFF_FFFF;
+        xosiz = 'hFFFF_FFFB;
+        xtosiz = 'hFFFF_FFF7;
+        xtsiz = 8;
+        ysiz = 4;
+        yosiz = 0;
+        ytosiz = 0;
+        ytsiz = 4;
+      end
+    endcase
+    if (grid == 6) begin
+      ysiz = xsiz;
+      yosiz = xosiz;
+      ytosiz = xtosiz;
+      ytsiz = xtsiz;
+    end
+    if (in_y) begin
+      {xsiz, ysiz} = {ysiz, xsiz};
+      {xosiz, yosiz} = {yosiz, xosiz};
+      {xtosiz, ytosiz} = {ytosiz, xtosiz};
+      {xtsiz, ytsiz} = {ytsiz, xtsiz};
+    end
+    tile_bounds();
+  endfunction
+
+  // The random tile moved anywhere on the 32-bit grid: just below a
+  // multiple of 2^16, 2^20, 2^30 or 2^31 so that it crosses it, against the
+  // end of the grid, or at a random place
+  function automatic longint far_origin(longint size);
+    longint top;
+    longint boundary;
+    top = 64'hFFFF_FFFF - size;
+    case (rnd(0, 5))
+      0: boundary = longint'(rnd(1, 'hFFFF)) << 16;
+      1: boundary = longint'(rnd(1, 'hFFF)) << 20;
+      2: boundary = longint'(rnd(1, 3)) << 30;
+      3: boundary = longint'(1) << 31;
+      4: return top - rnd(0, 3);
+      default: return longint'(next_random()) % (top + 1);
+    endcase
+    boundary -= rnd(0, 32'(size));
+    return (boundary > top) ? top : boundary;
+  endfunction
+
+  function automatic void far_geometry();
+    longint width;
+    longint height;
+    width = tx1 - tx0;
+    height = ty1 - ty0;
+    tx0 = far_origin(width);
+    ty0 = far_origin(height);
+    tx1 = tx0 + width;
+    ty1 = ty0 + height;
+    single_tile_image();
+    // the tile grid starts up to 64 samples before the image
+    xtosiz = tx0 - longint'(rnd(0, 32'((tx0 < 64) ? tx0 : 64)));
+    ytosiz = ty0 - longint'(rnd(0, 32'((ty0 < 64) ? ty0 : 64)));
+    xtsiz = tx1 - xtosiz;
+    ytsiz = ty1 - ytosiz;
   endfunction
 
   // Fill-step tiles: one component and one precinct per resolution, except
@@ -1083,14 +1247,19 @@ module tb_t2;
 
     // descriptor of the rate and packet stages
     job = '0;
-    job.xsiz = 32'(tx1);
-    job.ysiz = 32'(ty1);
-    job.xosiz = 32'(tx0);
-    job.yosiz = 32'(ty0);
-    job.xtsiz = 32'(tx1);
-    job.ytsiz = 32'(ty1);
-    job.tiles_x = 16'd1;
-    job.tiles_y = 16'd1;
+    job.xsiz = 32'(xsiz);
+    job.ysiz = 32'(ysiz);
+    job.xosiz = 32'(xosiz);
+    job.yosiz = 32'(yosiz);
+    job.xtsiz = 32'(xtsiz);
+    job.ytsiz = 32'(ytsiz);
+    job.xtosiz = 32'(xtosiz);
+    job.ytosiz = 32'(ytosiz);
+    job.tile_col = 16'(tile_col);
+    job.tile_row = 16'(tile_row);
+    job.tiles_x = 16'(tiles_x);
+    job.tiles_y = 16'(tiles_y);
+    job.tile_index = 16'(tile_row * tiles_x + tile_col);
     job.ncomp = 3'(ncomp);
     job.prog = hd_prog_e'(prog);
     job.layers = 5'(layers);
@@ -1237,7 +1406,7 @@ module tb_t2;
   // Tile, layers, records, blocks and packets of the model, by verbosity
   function automatic void show_tile(int t);
     if (verbose)
-      $display("tile %0d: box %0d %0d %0d %0d, %0d comps, prog %0d, layers %0d, sop %0d eph %0d tp %0d, %0d blocks, %0d packets, %0d bytes",
+      $display("tile %0d: box %0h %0h %0h %0h, %0d comps, prog %0d, layers %0d, sop %0d eph %0d tp %0d, %0d blocks, %0d packets, %0d bytes",
                t, tx0, ty0, tx1, ty1, ncomp, prog, layers, sop, eph, tp_split, tile.blocks.size(),
                tile.packets.size(), want.size());
     if (verbose > 1)
@@ -1704,6 +1873,7 @@ module tb_t2;
     void'($value$plusargs("records_check=%d", records_check));
     void'($value$plusargs("rate_bound=%d", rate_bound));
     void'($value$plusargs("cut_scan=%d", cut_scan));
+    void'($value$plusargs("grid=%d", grid));
     rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
     stall_state = (longint'(seed) + 1) * 64'hD6E8_FEB8_6659_FD93;
     if (directed >= 8 && directed != 14) budgets = 1;
