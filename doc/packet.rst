@@ -235,7 +235,15 @@ state register. A packet is offered four clocks after its candidate is
 taken: its precinct column and row, then the precinct index over two
 clocks. ``hd_t2_iter_chk`` asserts that a running search
 never goes more than 17 clocks without a candidate, which is the cost of a
-row after five resolutions without precincts. No minimum over the pairs
+row after five resolutions without precincts.
+
+Positions are 32-bit values of the reference grid, and the next multiple
+of a step is formed in 33 bits. After the last precinct of the grid it is
+2^32, which ends the row or the outer loop like any value at or past the
+tile's end. The precinct column of a candidate at x is the low 11 bits of
+ceil(x / 2^(NL - r)) / 2^PPx less those of the first precinct, and the row
+likewise. ``hd_t2_iter_chk`` asserts that every searched position lies
+inside the tile. No minimum over the pairs
 lies on the position update, so the iterator of a previous revision, whose
 one-clock minimum missed 64 MHz by 19 ns, is not needed.
 
@@ -386,6 +394,46 @@ gives both outputs. Its ports are listed below.
 The table is read in every clock in which it is not written. ``ready``
 rises two clocks after the last write, so the first grid a consumer sees
 after ``ready`` belongs to a select made after the fill.
+
+Every cell of an entry is counted from the first precinct of the tile's
+resolution, so the table is the same for a tile at the origin and for one
+at the end of the 32-bit reference grid. A tile is at most 1,024 samples
+wide, so a precinct offset and a band's cell count fit 11 bits, and a
+band's first block lies at most 2^15 block cells past the start of the
+first precinct. The counts are formed as differences of 32-bit cells and
+taken in their low bits. An entry holds the 128 bits listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``band.x0``, ``band.y0``
+     - 16
+     - Block cells from the start of the first precinct to the band's first
+       block
+   * - ``band.x1``, ``band.y1``
+     - 16
+     - Block cells from the start of the first precinct to the end of the
+       band's last block
+   * - ``band.xshift``, ``band.yshift``
+     - 4
+     - Block cells of a precinct as a power of two
+   * - ``band.kbase``
+     - 12
+     - Block index k of the band's first block
+   * - ``res.x0``, ``res.y0``
+     - 11
+     - Low bits of the first precinct's column and row
+   * - ``res.cols``, ``res.rows``
+     - 11
+     - Precincts of the resolution across and down
+
+A consumer names a precinct by its column and row offset from the first
+precinct. The clip of precinct offset p to a band takes the cells from
+p * 2^xshift to (p + 1) * 2^xshift in 26 bits against ``band.x0`` and
+``band.x1``, and likewise in y.
 
 Every consumer allows for the clock of the read. ``hd_t2_walk`` and the
 rate stage's ``hd_rate_blocks`` register the precinct position with each

@@ -121,7 +121,8 @@ order of the encoder specification, section 10.2: component, resolution,
 then the precincts of the resolution in raster order, and inside a packet
 the blocks band by band in raster order. ``hd_rate_walk`` holds a nest of
 counters over the precinct grids that ``hd_t2_geom`` computes once a tile,
-and moves to the next precinct in one clock, or one clock more where a
+as offsets from each resolution's first precinct (packet stage datasheet,
+section 1.6), and moves to the next precinct in one clock, or one clock more where a
 component and resolution holds no precinct. Only the commit sweep walks the
 job's progression order, through ``hd_t2_iter`` in its one-layer mode,
 because ``hd_t2_fill`` keeps one queue of fill records a layer and looks

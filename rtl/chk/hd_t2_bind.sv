@@ -69,7 +69,9 @@ bind hd_t2_iter hd_t2_iter_chk u_chk (
                                SR_PICK}),
     .cand_valid(cand_valid),
     .grid_read (state inside {IT_POS_PREC, IT_POS_INDEX}),
-    .grid_fresh(res_fresh)
+    .grid_fresh(res_fresh),
+    .pos_valid (search inside {SR_POS, SR_PICK}),
+    .pos_inside(pos_x >= job.tx0 && pos_x < job.tx1 && pos_y >= job.ty0 && pos_y < job.ty1)
 );
 
 // clocks of the real run by cause, one PERF line a tile

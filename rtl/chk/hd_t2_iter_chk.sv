@@ -11,7 +11,9 @@ module hd_t2_iter_chk (
     input logic searching,
     input logic cand_valid,
     input logic grid_read,
-    input logic grid_fresh
+    input logic grid_fresh,
+    input logic pos_valid,
+    input logic pos_inside
 );
 
   // Clocks of a running search without a candidate. The outer loop moves in
@@ -43,5 +45,9 @@ module hd_t2_iter_chk (
   // the precinct index is formed from the grid of the pair taken
   a_grid_fresh :
   assert property (grid_read |-> grid_fresh);
+
+  // a searched position never leaves the tile, even at the end of the grid
+  a_position_inside :
+  assert property (pos_valid |-> pos_inside);
 
 endmodule

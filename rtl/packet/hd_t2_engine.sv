@@ -71,8 +71,8 @@ module hd_t2_engine
   logic          [COMP_W-1:0] it_comp;
   logic          [ RES_W-1:0] it_res;
   logic          [       4:0] it_layer;
-  logic          [GRID_W-1:0] it_px;
-  logic          [GRID_W-1:0] it_py;
+  logic          [TILE_W-1:0] it_px;
+  logic          [TILE_W-1:0] it_py;
   // the precinct index is kept for packet traces
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [PREC_W-1:0] it_prec;

@@ -124,9 +124,15 @@ module hd_t2_geom
   logic                         band_ok_q;
   logic                         res_ok_q;
   hd_res_grid_t                 res_grid;
+  logic          [        31:0] band_x0;
+  logic          [        31:0] band_y0;
+  logic          [        31:0] prec_x0;
+  logic          [        31:0] prec_y0;
+  logic          [  TILE_W-1:0] band_cols;
+  logic          [  TILE_W-1:0] band_rows;
   // a tile holds at most BLOCKS_MAX blocks, so the upper bits stay zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [2*GRID_W-1:0] area;
+  logic          [  PREC_W-1:0] area;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [   BLOCK_W:0] area_blocks;
 
@@ -181,24 +187,33 @@ module hd_t2_geom
     res_grid_q <= res_grid;
   end
 
+  // Counts are differences of 32-bit cells, taken in their low bits because
+  // a tile is at most TILE_MAX wide. Block cells start at the first precinct.
   always_comb begin
-    grid.x0     = GRID_W'(band_q.x0 >> xcb_q);
-    grid.y0     = GRID_W'(band_q.y0 >> ycb_q);
-    grid.x1     = band_ok_q ? GRID_W'(ceil_shift(band_q.x1, 5'(xcb_q))) : grid.x0;
-    grid.y1     = band_ok_q ? GRID_W'(ceil_shift(band_q.y1, 5'(ycb_q))) : grid.y0;
+    band_x0     = band_q.x0 >> xcb_q;
+    band_y0     = band_q.y0 >> ycb_q;
+    prec_x0     = res_q.x0 >> ppx_q;
+    prec_y0     = res_q.y0 >> ppy_q;
+    band_cols   = band_ok_q ? TILE_W'(ceil_shift(band_q.x1, 5'(xcb_q)) - band_x0) : '0;
+    band_rows   = band_ok_q ? TILE_W'(ceil_shift(band_q.y1, 5'(ycb_q)) - band_y0) : '0;
+
+    grid.x0     = GRID_W'(band_x0) - GRID_W'(prec_x0 << xshift_q);
+    grid.y0     = GRID_W'(band_y0) - GRID_W'(prec_y0 << yshift_q);
+    grid.x1     = grid.x0 + GRID_W'(band_cols);
+    grid.y1     = grid.y0 + GRID_W'(band_rows);
     grid.xshift = xshift_q;
     grid.yshift = yshift_q;
     grid.kbase  = '0;
-    area        = (2 * GRID_W)'(grid_q.x1 - grid_q.x0) * (2 * GRID_W)'(grid_q.y1 - grid_q.y0);
+    area        = PREC_W'(grid_q.x1 - grid_q.x0) * PREC_W'(grid_q.y1 - grid_q.y0);
 
-    res_grid.x0 = GRID_W'(res_q.x0 >> ppx_q);
-    res_grid.y0 = GRID_W'(res_q.y0 >> ppy_q);
+    res_grid.x0 = TILE_W'(prec_x0);
+    res_grid.y0 = TILE_W'(prec_y0);
     if (res_ok_q) begin
-      res_grid.x1 = GRID_W'(ceil_shift(res_q.x1, 5'(ppx_q)));
-      res_grid.y1 = GRID_W'(ceil_shift(res_q.y1, 5'(ppy_q)));
+      res_grid.cols = TILE_W'(ceil_shift(res_q.x1, 5'(ppx_q)) - prec_x0);
+      res_grid.rows = TILE_W'(ceil_shift(res_q.y1, 5'(ppy_q)) - prec_y0);
     end else begin
-      res_grid.x1 = res_grid.x0;
-      res_grid.y1 = res_grid.y0;
+      res_grid.cols = '0;
+      res_grid.rows = '0;
     end
   end
 

@@ -5,6 +5,7 @@
 
 module hd_t2_iter
   import hd_pkg::*;
+  import hd_geom_pkg::*;
   import hd_t2_pkg::*;
 #(
     parameter bit DRY = 1'b0
@@ -28,8 +29,8 @@ module hd_t2_iter
     output logic         [COMP_W-1:0] it_comp,
     output logic         [ RES_W-1:0] it_res,
     output logic         [       4:0] it_layer,
-    output logic         [GRID_W-1:0] it_px,
-    output logic         [GRID_W-1:0] it_py,
+    output logic         [TILE_W-1:0] it_px,
+    output logic         [TILE_W-1:0] it_py,
     output logic         [PREC_W-1:0] it_prec
 );
 
@@ -75,8 +76,8 @@ module hd_t2_iter
   assign layer_major = DRY || (job.prog == PROG_LRCP);
   assign res_fresh = res_known && res_comp == it_comp && res_res == it_res;
   assign res_valid = (int'(res_comp) < int'(job.ncomp)) && (res_res <= job.comp[res_comp].levels) &&
-                     (res.x1 != res.x0) && (res.y1 != res.y0);
-  assign last_prec = (it_px + 1'b1 == res.x1) && (it_py + 1'b1 == res.y1);
+                     (res.cols != '0) && (res.rows != '0);
+  assign last_prec = (it_px + 1'b1 == res.cols) && (it_py + 1'b1 == res.rows);
   assign ready = state == IT_READY;
   assign done = state == IT_DONE;
 
@@ -112,12 +113,12 @@ module hd_t2_iter
   logic [       4:0] exp_y;
   logic [      31:0] mask_x;
   logic [      31:0] mask_y;
-  logic [      31:0] origin_x;
-  logic [      31:0] origin_y;
+  logic [      32:0] origin_x;
+  logic [      32:0] origin_y;
   logic [      31:0] out_x;
   logic [      31:0] out_y;
-  logic [GRID_W-1:0] pos_px;
-  logic [GRID_W-1:0] pos_py;
+  logic [TILE_W-1:0] pos_px;
+  logic [TILE_W-1:0] pos_py;
 
   // the pair in hand: it_comp and it_res
   assign down = job.comp[it_comp].levels - it_res;
@@ -127,10 +128,10 @@ module hd_t2_iter
   assign exp_y = 5'(pos_ppy) + 5'(down);
   assign mask_x = (32'd1 << exp_x) - 32'd1;
   assign mask_y = (32'd1 << exp_y) - 32'd1;
-  assign origin_x = ((job.tx0 + (32'd1 << down) - 32'd1) >> down) << down;
-  assign origin_y = ((job.ty0 + (32'd1 << down) - 32'd1) >> down) << down;
-  assign pos_px = GRID_W'(((out_x + (32'd1 << down) - 32'd1) >> down) >> pos_ppx);
-  assign pos_py = GRID_W'(((out_y + (32'd1 << down) - 32'd1) >> down) >> pos_ppy);
+  assign origin_x = 33'(ceil_shift(job.tx0, 5'(down))) << down;
+  assign origin_y = 33'(ceil_shift(job.ty0, 5'(down))) << down;
+  assign pos_px = TILE_W'(ceil_shift(out_x, 5'(down)) >> pos_ppx);
+  assign pos_py = TILE_W'(ceil_shift(out_y, 5'(down)) >> pos_ppy);
 
   // Pairs by index comp * RESOLUTIONS + res, registered by a scan at the
   // start: precincts present, steps, and a first precinct cut by the origin.
@@ -213,9 +214,10 @@ module hd_t2_iter
     return tree[0];
   endfunction
 
-  // next multiple of 2^step after a position
-  function automatic logic [31:0] next_multiple(input logic [31:0] value, input logic [4:0] step);
-    return (value | ((32'd1 << step) - 32'd1)) + 32'd1;
+  // Next multiple of 2^step after a position. It is 2^32 after the last
+  // precinct step of the grid, so the sum keeps 33 bits.
+  function automatic logic [32:0] next_multiple(input logic [31:0] value, input logic [4:0] step);
+    return {1'b0, value | ((32'd1 << step) - 32'd1)} + 33'd1;
   endfunction
 
   logic [PAIRS-1:0] row_origin;
@@ -246,8 +248,8 @@ module hd_t2_iter
   logic [PAIR_W-1:0] pick;
   logic              pick_last;
   logic              pick_go;
-  logic [      31:0] next_x;
-  logic [      31:0] next_y;
+  logic [      32:0] next_x;
+  logic [      32:0] next_y;
   logic              outer_more;
 
   always_comb begin
@@ -318,8 +320,8 @@ module hd_t2_iter
           end
           pair_ex[scan_pair] <= exp_x;
           pair_ey[scan_pair] <= exp_y;
-          pair_ox[scan_pair] <= (origin_x & mask_x) != '0;
-          pair_oy[scan_pair] <= (origin_y & mask_y) != '0;
+          pair_ox[scan_pair] <= (origin_x & {1'b0, mask_x}) != '0;
+          pair_oy[scan_pair] <= (origin_y & {1'b0, mask_y}) != '0;
           if (it_res == RES_W'(LEVELS_LIMIT) && int'(it_comp) + 1 >= int'(job.ncomp)) begin
             search <= SR_SCAN_LAST;
           end
@@ -340,7 +342,7 @@ module hd_t2_iter
         end
 
         SR_FIRST_Y: begin
-          pos_y  <= origin_row ? job.ty0 : next_multiple(job.ty0, step_y);
+          pos_y  <= origin_row ? job.ty0 : 32'(next_multiple(job.ty0, step_y));
           search <= SR_ROW;
           if (!play_any) begin
             search     <= outer_more ? SR_OUTER : SR_END;
@@ -362,7 +364,7 @@ module hd_t2_iter
         end
 
         SR_FIRST_X: begin
-          pos_x  <= origin_col ? job.tx0 : next_multiple(job.tx0, step_x);
+          pos_x  <= origin_col ? job.tx0 : 32'(next_multiple(job.tx0, step_x));
           search <= SR_POS;
         end
 
@@ -379,11 +381,11 @@ module hd_t2_iter
             cand_y         <= pos_y;
             at_pos[pick]   <= 1'b0;
             if (pick_last) begin
-              if (next_x < job.tx1) begin
-                pos_x  <= next_x;
+              if (next_x < 33'(job.tx1)) begin
+                pos_x  <= 32'(next_x);
                 search <= SR_POS;
-              end else if (next_y < job.ty1) begin
-                pos_y  <= next_y;
+              end else if (next_y < 33'(job.ty1)) begin
+                pos_y  <= 32'(next_y);
                 search <= SR_ROW;
               end else begin
                 search     <= outer_more ? SR_OUTER : SR_END;
@@ -479,8 +481,8 @@ module hd_t2_iter
           end else if (!res_fresh) begin
             state <= IT_PRE_RES;
           end else if (res_valid) begin
-            it_px   <= res.x0;
-            it_py   <= res.y0;
+            it_px   <= '0;
+            it_py   <= '0;
             it_prec <= '0;
             state   <= IT_READY;
           end else begin
@@ -493,8 +495,8 @@ module hd_t2_iter
             state <= IT_PRE_NEXT;
           end else if (res_valid && !last_prec) begin
             it_prec <= it_prec + 1'b1;
-            if (it_px + 1'b1 == res.x1) begin
-              it_px <= res.x0;
+            if (it_px + 1'b1 == res.cols) begin
+              it_px <= '0;
               it_py <= it_py + 1'b1;
             end else begin
               it_px <= it_px + 1'b1;
@@ -519,8 +521,8 @@ module hd_t2_iter
           if (!res_fresh) begin
             state <= IT_PKT_RES;
           end else if (res_valid) begin
-            it_px   <= res.x0;
-            it_py   <= res.y0;
+            it_px   <= '0;
+            it_py   <= '0;
             it_prec <= '0;
             state   <= IT_READY;
           end else begin
@@ -541,8 +543,8 @@ module hd_t2_iter
             state <= IT_PKT_NEXT;
           end else if (!last_prec) begin
             it_prec <= it_prec + 1'b1;
-            if (it_px + 1'b1 == res.x1) begin
-              it_px <= res.x0;
+            if (it_px + 1'b1 == res.cols) begin
+              it_px <= '0;
               it_py <= it_py + 1'b1;
             end else begin
               it_px <= it_px + 1'b1;
@@ -610,6 +612,8 @@ module hd_t2_iter
           end
         end
 
+        // the low bits of the precinct's column and row, made offsets from
+        // the first precinct once the pair's grid is read
         IT_POS_PX: begin
           it_px <= pos_px;
           it_py <= pos_py;
@@ -618,12 +622,14 @@ module hd_t2_iter
 
         // precinct index: the row product first, then the column
         IT_POS_PREC: begin
-          it_prec <= PREC_W'(GRID_W'(it_py - res.y0)) * PREC_W'(GRID_W'(res.x1 - res.x0));
+          it_px   <= it_px - res.x0;
+          it_py   <= it_py - res.y0;
+          it_prec <= PREC_W'(TILE_W'(it_py - res.y0)) * PREC_W'(res.cols);
           state   <= IT_POS_INDEX;
         end
 
         IT_POS_INDEX: begin
-          it_prec  <= it_prec + PREC_W'(it_px - res.x0);
+          it_prec  <= it_prec + PREC_W'(it_px);
           it_layer <= single ? 5'(walk_layer) : '0;
           state    <= IT_READY;
         end

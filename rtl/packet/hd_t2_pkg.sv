@@ -16,10 +16,15 @@ package hd_t2_pkg;
   localparam int unsigned PARTS_MAX = LAYERS_MAX;
   localparam int unsigned PART_W = $clog2(PARTS_MAX + 1);
 
+  // Precincts and blocks are counted from the tile's first precinct, never
+  // from the grid origin, so a precinct offset keeps TILE_W bits. A band's
+  // first block lies at most 2^15 cells past that precinct's start.
   localparam int unsigned GRID_W = 16;
-  localparam int unsigned PREC_W = 2 * GRID_W;
+  localparam int unsigned SPAN_W = TILE_W + 15;
+  localparam int unsigned PREC_W = 2 * TILE_W;
 
-  // Code-block grid of one band, in block cells anchored at zero
+  // Code-block grid of one band, in block cells from the start of the
+  // resolution's first precinct
   typedef struct packed {
     logic [GRID_W-1:0]  x0;
     logic [GRID_W-1:0]  y0;
@@ -30,12 +35,14 @@ package hd_t2_pkg;
     logic [BLOCK_W-1:0] kbase;
   } hd_band_grid_t;
 
-  // Precinct grid of one resolution
+  // Precinct grid of one resolution. Only the low bits of the first
+  // precinct's column and row are kept, because only the offset of a
+  // precinct from them is ever formed.
   typedef struct packed {
-    logic [GRID_W-1:0] x0;
-    logic [GRID_W-1:0] y0;
-    logic [GRID_W-1:0] x1;
-    logic [GRID_W-1:0] y1;
+    logic [TILE_W-1:0] x0;
+    logic [TILE_W-1:0] y0;
+    logic [TILE_W-1:0] cols;
+    logic [TILE_W-1:0] rows;
   } hd_res_grid_t;
 
   // Node word: zero bit-plane tree in the upper half, inclusion tree below

@@ -23,8 +23,8 @@ module hd_t2_walk
     input  logic          [COMP_W-1:0] in_comp,
     input  logic          [       3:0] in_layer,
     input  logic          [PART_W-1:0] in_bin,
-    input  logic          [GRID_W-1:0] in_px,
-    input  logic          [GRID_W-1:0] in_py,
+    input  logic          [TILE_W-1:0] in_px,
+    input  logic          [TILE_W-1:0] in_py,
     // band grids of the iterator's component and resolution
     input  logic                       in_single,
     output logic          [       1:0] sel_band,
@@ -76,15 +76,15 @@ module hd_t2_walk
   logic               r_valid;
   logic [        1:0] r_band;
   logic               r_single;
-  logic [GRID_W-1:0]  r_px;
-  logic [GRID_W-1:0]  r_py;
+  logic [TILE_W-1:0]  r_px;
+  logic [TILE_W-1:0]  r_py;
   head_t              r_head;
 
   // clip stage
-  logic [GRID_W+15:0] span_x0;
-  logic [GRID_W+15:0] span_x1;
-  logic [GRID_W+15:0] span_y0;
-  logic [GRID_W+15:0] span_y1;
+  logic [SPAN_W-1:0]  span_x0;
+  logic [SPAN_W-1:0]  span_x1;
+  logic [SPAN_W-1:0]  span_y0;
+  logic [SPAN_W-1:0]  span_y1;
   logic               a_valid;
   logic [        1:0] a_band;
   logic               a_ok;
@@ -116,10 +116,10 @@ module hd_t2_walk
   assign sel_band = su_band;
   assign in_ready = su_active && (su_band == 2'd2);
 
-  assign span_x0  = (GRID_W + 16)'(r_px) << band.xshift;
-  assign span_x1  = (GRID_W + 16)'(r_px + 1'b1) << band.xshift;
-  assign span_y0  = (GRID_W + 16)'(r_py) << band.yshift;
-  assign span_y1  = (GRID_W + 16)'(r_py + 1'b1) << band.yshift;
+  assign span_x0  = SPAN_W'(r_px) << band.xshift;
+  assign span_x1  = SPAN_W'(r_px + 1'b1) << band.xshift;
+  assign span_y0  = SPAN_W'(r_py) << band.yshift;
+  assign span_y1  = SPAN_W'(r_py + 1'b1) << band.yshift;
 
   always_ff @(posedge clk) begin
     logic [GRID_W-1:0] x0;
@@ -159,10 +159,10 @@ module hd_t2_walk
       r_py     <= in_py;
 
       // clip the band's block grid to the precinct
-      x0 = (span_x0 > (GRID_W + 16)'(band.x0)) ? GRID_W'(span_x0) : band.x0;
-      y0 = (span_y0 > (GRID_W + 16)'(band.y0)) ? GRID_W'(span_y0) : band.y0;
-      x1 = (span_x1 < (GRID_W + 16)'(band.x1)) ? GRID_W'(span_x1) : band.x1;
-      y1 = (span_y1 < (GRID_W + 16)'(band.y1)) ? GRID_W'(span_y1) : band.y1;
+      x0 = (span_x0 > SPAN_W'(band.x0)) ? GRID_W'(span_x0) : band.x0;
+      y0 = (span_y0 > SPAN_W'(band.y0)) ? GRID_W'(span_y0) : band.y0;
+      x1 = (span_x1 < SPAN_W'(band.x1)) ? GRID_W'(span_x1) : band.x1;
+      y1 = (span_y1 < SPAN_W'(band.y1)) ? GRID_W'(span_y1) : band.y1;
       a_valid <= r_valid;
       a_head  <= r_head;
       a_band  <= r_band;

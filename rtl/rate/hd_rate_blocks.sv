@@ -18,8 +18,8 @@ module hd_rate_blocks
     input  logic                           cancel,
     input  hd_coder_op_e                   block_op,
     input  logic                           single_band,
-    input  logic              [GRID_W-1:0] px,
-    input  logic              [GRID_W-1:0] py,
+    input  logic              [TILE_W-1:0] px,
+    input  logic              [TILE_W-1:0] py,
     output logic              [       1:0] sel_band,
     input  hd_band_grid_t                  band,
            hd_t2_walk_if.iter              walk,
@@ -60,8 +60,8 @@ module hd_rate_blocks
   logic        [           2:0] feed;
   logic        [           1:0] s0_band;
   logic                         s0_valid;
-  logic        [ GRID_W-1:0]    s0_px;
-  logic        [ GRID_W-1:0]    s0_py;
+  logic        [ TILE_W-1:0]    s0_px;
+  logic        [ TILE_W-1:0]    s0_py;
   logic        [           1:0] s1_band;
   logic                         s1_valid;
   logic        [ GRID_W-1:0]    s1_x0;
@@ -82,17 +82,17 @@ module hd_rate_blocks
   logic        [BLOCK_W-1:0]    s2_left;
   logic        [BLOCK_W-1:0]    s2_kbase;
   logic        [BLOCK_W-1:0]    s2_bw;
-  logic        [GRID_W+15:0]    span_x0;
-  logic        [GRID_W+15:0]    span_x1;
-  logic        [GRID_W+15:0]    span_y0;
-  logic        [GRID_W+15:0]    span_y1;
+  logic        [ SPAN_W-1:0]    span_x0;
+  logic        [ SPAN_W-1:0]    span_x1;
+  logic        [ SPAN_W-1:0]    span_y0;
+  logic        [ SPAN_W-1:0]    span_y1;
   logic        [           1:0] last_band;
 
   assign last_band = single_band ? 2'd0 : 2'd2;
-  assign span_x0   = (GRID_W + 16)'(s0_px) << band.xshift;
-  assign span_x1   = (GRID_W + 16)'(s0_px + 1'b1) << band.xshift;
-  assign span_y0   = (GRID_W + 16)'(s0_py) << band.yshift;
-  assign span_y1   = (GRID_W + 16)'(s0_py + 1'b1) << band.yshift;
+  assign span_x0   = SPAN_W'(s0_px) << band.xshift;
+  assign span_x1   = SPAN_W'(s0_px + 1'b1) << band.xshift;
+  assign span_y0   = SPAN_W'(s0_py) << band.yshift;
+  assign span_y1   = SPAN_W'(s0_py + 1'b1) << band.yshift;
   assign sel_band  = feed[1:0];
 
   always_ff @(posedge clk) begin
@@ -145,10 +145,10 @@ module hd_rate_blocks
       s1_band  <= s0_band;
       s1_x0    <= band.x0;
       s1_y0    <= band.y0;
-      s1_cx0   <= (span_x0 > (GRID_W + 16)'(band.x0)) ? GRID_W'(span_x0) : band.x0;
-      s1_cy0   <= (span_y0 > (GRID_W + 16)'(band.y0)) ? GRID_W'(span_y0) : band.y0;
-      s1_cx1   <= (span_x1 < (GRID_W + 16)'(band.x1)) ? GRID_W'(span_x1) : band.x1;
-      s1_cy1   <= (span_y1 < (GRID_W + 16)'(band.y1)) ? GRID_W'(span_y1) : band.y1;
+      s1_cx0   <= (span_x0 > SPAN_W'(band.x0)) ? GRID_W'(span_x0) : band.x0;
+      s1_cy0   <= (span_y0 > SPAN_W'(band.y0)) ? GRID_W'(span_y0) : band.y0;
+      s1_cx1   <= (span_x1 < SPAN_W'(band.x1)) ? GRID_W'(span_x1) : band.x1;
+      s1_cy1   <= (span_y1 < SPAN_W'(band.y1)) ? GRID_W'(span_y1) : band.y1;
       s1_bw    <= BLOCK_W'(band.x1 - band.x0);
       s1_kbase <= band.kbase;
 

@@ -79,8 +79,8 @@ module hd_rate_walk
   logic          [COMP_W-1:0] it_comp;
   logic          [ RES_W-1:0] it_res;
   logic          [       4:0] it_layer;
-  logic          [GRID_W-1:0] it_px;
-  logic          [GRID_W-1:0] it_py;
+  logic          [TILE_W-1:0] it_px;
+  logic          [TILE_W-1:0] it_py;
   // the precinct index only names packets in traces
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [PREC_W-1:0] it_prec;
@@ -99,8 +99,8 @@ module hd_rate_walk
   // canonical order: component, resolution, precincts in raster order
   logic          [COMP_W-1:0] cn_comp;
   logic          [ RES_W-1:0] cn_res;
-  logic          [GRID_W-1:0] cn_px;
-  logic          [GRID_W-1:0] cn_py;
+  logic          [TILE_W-1:0] cn_px;
+  logic          [TILE_W-1:0] cn_py;
   logic                       cn_ready;
   logic                       cn_done;
   logic                       cn_check;
@@ -109,8 +109,8 @@ module hd_rate_walk
   logic                       cn_advance;
   logic          [COMP_W-1:0] sel_comp;
   logic          [ RES_W-1:0] sel_res;
-  logic          [GRID_W-1:0] pk_px;
-  logic          [GRID_W-1:0] pk_py;
+  logic          [TILE_W-1:0] pk_px;
+  logic          [TILE_W-1:0] pk_py;
 
   assign sel_comp = use_iter ? it_comp : cn_comp;
   assign sel_res  = use_iter ? it_res : cn_res;
@@ -157,7 +157,7 @@ module hd_rate_walk
                     grid_res == cn_res;
 
   assign cn_valid   = (int'(cn_comp) < int'(job.ncomp)) && (cn_res <= job.comp[cn_comp].levels) &&
-                      (res.x1 != res.x0) && (res.y1 != res.y0);
+                      (res.cols != '0) && (res.rows != '0);
   assign cn_last_cr = (int'(cn_comp) + 1 >= int'(job.ncomp)) &&
                       (cn_res >= job.comp[cn_comp].levels);
 
@@ -182,8 +182,8 @@ module hd_rate_walk
       if (!cn_fresh) begin
         cn_check <= 1'b1;
       end else if (cn_valid) begin
-        cn_px    <= res.x0;
-        cn_py    <= res.y0;
+        cn_px    <= '0;
+        cn_py    <= '0;
         cn_ready <= 1'b1;
         cn_check <= 1'b0;
       end else if (cn_last_cr) begin
@@ -196,10 +196,10 @@ module hd_rate_walk
         cn_res <= cn_res + 1'b1;
       end
     end else if (cn_ready && cn_advance) begin
-      if (cn_px + 1'b1 < res.x1) begin
+      if (cn_px + 1'b1 < res.cols) begin
         cn_px <= cn_px + 1'b1;
-      end else if (cn_py + 1'b1 < res.y1) begin
-        cn_px <= res.x0;
+      end else if (cn_py + 1'b1 < res.rows) begin
+        cn_px <= '0;
         cn_py <= cn_py + 1'b1;
       end else begin
         cn_ready <= 1'b0;
