@@ -916,14 +916,14 @@ and block records (rate stage datasheet).
      - ``hd_fifo``
      - flops
    * - Band table
-     - 64 x 148 bits (section 1.6)
+     - 64 x 128 bits (section 1.6)
      - ``hd_ram_1p``
-     - 2 x 1P 64x64 + 1P 256x32
+     - 2 x 1P 64x64
 
-The 69 macros take 4.65 mm² against the unit's budget of 5 mm²
-(``make memories`` on the default build, commit bf34bfd), of which the
+The 68 macros take 4.60 mm² against the unit's budget of 5 mm² (the
+memory table of ``make synth U=t2`` on commit 4061b18), of which the
 block state takes 1.30 mm², the tree levels 1.71 mm², the fill records
-0.66 mm² and the band table 0.15 mm².
+0.66 mm² and the band table 0.10 mm².
 
 A block's bytes never pass its code-byte area, at most 31,168 bytes
 (encoder specification, section 9), so the block state and the fill records
@@ -1151,10 +1151,8 @@ has nearly left, because the body steps issue their reads in walk order.
 ============
 
 ``hd_t2`` was synthesized and timed before placement at the slow corner of
-IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit d3fe06f, which has
-the band table in a RAM (section 1.6), the narrow level-base factors and the
-tree codes built from their top bit (section 3). The results are listed
-below.
+IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit 4061b18. The
+results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1162,11 +1160,11 @@ below.
    * - Figure
      - Value
    * - Standard cells
-     - 160,299, against a budget of 90,000
+     - 159,282, against a budget of 90,000
    * - Flops
-     - 28,268, against a budget of 15,000
+     - 28,199, against a budget of 15,000
    * - SRAM macros
-     - 69, 4.65 mm² (section 6)
+     - 68, 4.60 mm² (section 6)
    * - Worst setup slack
      - +0.531 ns, inside the bit packer
    * - Worst hold slack before placement
@@ -1174,8 +1172,10 @@ below.
 
 The hold figure is the macro's hold time against an ideal clock with no
 wire delay, which the layout flow repairs with delay cells. The same run on
-commit c21cda9, before the tree codes changed, gave 165,330 cells and the
-same flops and slacks, and on commit c78dff6, with the band table in flops,
+commit d3fe06f, whose band table held 148-bit entries in three macros, gave
+160,299 cells, 28,268 flops and the same slacks, on commit c21cda9, before
+the tree codes changed, 165,330 cells and the same flops and slacks, and on
+commit c78dff6, with the band table in flops,
 186,427 cells, 35,797 flops and +1.111 ns. The path through the iterator
 was not timed on its own in these runs. On commit ee8830e, with the
 stepping iterator, the unit took 184,165 cells and 35,273 flops, its
