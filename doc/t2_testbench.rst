@@ -259,7 +259,7 @@ The directed tiles of ``+directed`` are listed below.
 descriptor then carries its own image and tile grid, and the testbench
 checks that the model's tile bounds equal its own. Values 1 to 6 are one
 8-bit component with 4 x 4 blocks and one layer in the order of ``+prog``
-(LRCP by default), as listed below.
+(LRCP by default), as listed below. ``+levels`` replaces their levels.
 
 .. list-table::
    :header-rows: 1
@@ -282,8 +282,7 @@ checks that the model's tile bounds equal its own. Values 1 to 6 are one
    * - 5
      - A 31 x 8 tile of 8 x 8 blocks in tile column 15 of 16 (Xsiz
        0xFFFFFFFF, XOsiz 0xFFFFFE05, XTOsiz 0xFFFFFE00, XTsiz 0x20), from
-       0xFFFFFFE0 to the end of the grid, at the levels of ``+levels``
-       (0 by default)
+       0xFFFFFFE0 to the end of the grid
    * - 6
      - Tile 3 without levels at the corner of the grid in x and y
    * - 7
@@ -552,6 +551,8 @@ The tests of ``tests.list`` are listed below. They run with
        failure while each packet is walked twice
    * - ``t2_grid_precinct_x_s82`` to ``t2_grid_last_column_s86``
      - Grid tiles 1 to 5
+   * - ``t2_grid_last_block_x0_s93``, ``t2_grid_last_block_y1_s94``
+     - Grid tile 3 without levels and grid tile 4 at one level
    * - ``t2_grid_corner_rpcl_s87``, ``t2_grid_corner_pcrl_s88``,
        ``t2_grid_corner_cprl_s89``
      - Grid tile 6 in RPCL, PCRL and CPRL

@@ -488,7 +488,7 @@ module tb_t2;
         ppy[c][r] = ppx[c][r];
       end
     end
-    if (grid == 5 && force_levels >= 0) for (int c = 0; c < 4; c++) levels[c] = force_levels;
+    if (force_levels >= 0) for (int c = 0; c < 4; c++) levels[c] = force_levels;
     single_tile_image();
     case (grid)
       1, 2: begin
