@@ -235,7 +235,15 @@ state register. A packet is offered four clocks after its candidate is
 taken: its precinct column and row, then the precinct index over two
 clocks. ``hd_t2_iter_chk`` asserts that a running search
 never goes more than 17 clocks without a candidate, which is the cost of a
-row after five resolutions without precincts. No minimum over the pairs
+row after five resolutions without precincts.
+
+Positions are 32-bit values of the reference grid, and the next multiple
+of a step is formed in 33 bits. After the last precinct of the grid it is
+2^32, which ends the row or the outer loop like any value at or past the
+tile's end. The precinct column of a candidate at x is the low 11 bits of
+ceil(x / 2^(NL - r)) / 2^PPx less those of the first precinct, and the row
+likewise. ``hd_t2_iter_chk`` asserts that every searched position lies
+inside the tile. No minimum over the pairs
 lies on the position update, so the iterator of a previous revision, whose
 one-clock minimum missed 64 MHz by 19 ns, is not needed.
 
@@ -387,6 +395,46 @@ gives both outputs. Its ports are listed below.
 The table is read in every clock in which it is not written. ``ready``
 rises two clocks after the last write, so the first grid a consumer sees
 after ``ready`` belongs to a select made after the fill.
+
+Every cell of an entry is counted from the first precinct of the tile's
+resolution, so the table is the same for a tile at the origin and for one
+at the end of the 32-bit reference grid. A tile is at most 1,024 samples
+wide, so a precinct offset and a band's cell count fit 11 bits, and a
+band's first block lies at most 2^15 block cells past the start of the
+first precinct. The counts are formed as differences of 32-bit cells and
+taken in their low bits. An entry holds the 128 bits listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``band.x0``, ``band.y0``
+     - 16
+     - Block cells from the start of the first precinct to the band's first
+       block
+   * - ``band.x1``, ``band.y1``
+     - 16
+     - Block cells from the start of the first precinct to the end of the
+       band's last block
+   * - ``band.xshift``, ``band.yshift``
+     - 4
+     - Block cells of a precinct as a power of two
+   * - ``band.kbase``
+     - 12
+     - Block index k of the band's first block
+   * - ``res.x0``, ``res.y0``
+     - 11
+     - Low bits of the first precinct's column and row
+   * - ``res.cols``, ``res.rows``
+     - 11
+     - Precincts of the resolution across and down
+
+A consumer names a precinct by its column and row offset from the first
+precinct. The clip of precinct offset p to a band takes the cells from
+p * 2^xshift to (p + 1) * 2^xshift in 26 bits against ``band.x0`` and
+``band.x1``, and likewise in y.
 
 Every consumer allows for the clock of the read. ``hd_t2_walk`` and the
 rate stage's ``hd_rate_blocks`` register the precinct position with each
@@ -869,14 +917,14 @@ and block records (rate stage datasheet).
      - ``hd_fifo``
      - flops
    * - Band table
-     - 64 x 148 bits (section 1.6)
+     - 64 x 128 bits (section 1.6)
      - ``hd_ram_1p``
-     - 2 x 1P 64x64 + 1P 256x32
+     - 2 x 1P 64x64
 
-The 69 macros take 4.65 mm² against the unit's budget of 5 mm²
-(``make memories`` on the default build, commit bf34bfd), of which the
+The 68 macros take 4.60 mm² against the unit's budget of 5 mm² (the
+memory table of ``make synth U=t2`` on commit 4061b18), of which the
 block state takes 1.30 mm², the tree levels 1.71 mm², the fill records
-0.66 mm² and the band table 0.15 mm².
+0.66 mm² and the band table 0.10 mm².
 
 A block's bytes never pass its code-byte area, at most 31,168 bytes
 (encoder specification, section 9), so the block state and the fill records
@@ -1104,10 +1152,8 @@ has nearly left, because the body steps issue their reads in walk order.
 ============
 
 ``hd_t2`` was synthesized and timed before placement at the slow corner of
-IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit d3fe06f, which has
-the band table in a RAM (section 1.6), the narrow level-base factors and the
-tree codes built from their top bit (section 3). The results are listed
-below.
+IHP SG13G2 and 64 MHz with ``make synth U=t2`` on commit 4061b18. The
+results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1115,11 +1161,11 @@ below.
    * - Figure
      - Value
    * - Standard cells
-     - 160,299, against a budget of 90,000
+     - 159,282, against a budget of 90,000
    * - Flops
-     - 28,268, against a budget of 15,000
+     - 28,199, against a budget of 15,000
    * - SRAM macros
-     - 69, 4.65 mm² (section 6)
+     - 68, 4.60 mm² (section 6)
    * - Worst setup slack
      - +0.531 ns, inside the bit packer
    * - Worst hold slack before placement
@@ -1127,8 +1173,10 @@ below.
 
 The hold figure is the macro's hold time against an ideal clock with no
 wire delay, which the layout flow repairs with delay cells. The same run on
-commit c21cda9, before the tree codes changed, gave 165,330 cells and the
-same flops and slacks, and on commit c78dff6, with the band table in flops,
+commit d3fe06f, whose band table held 148-bit entries in three macros, gave
+160,299 cells, 28,268 flops and the same slacks, on commit c21cda9, before
+the tree codes changed, 165,330 cells and the same flops and slacks, and on
+commit c78dff6, with the band table in flops,
 186,427 cells, 35,797 flops and +1.111 ns. The path through the iterator
 was not timed on its own in these runs. On commit ee8830e, with the
 stepping iterator, the unit took 184,165 cells and 35,273 flops, its
