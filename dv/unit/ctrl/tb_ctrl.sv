@@ -24,6 +24,7 @@ module tb_ctrl;
   int    jobs_wanted;
   int    refuse_pct;
   int    pop_pct;
+  bit    far_grid;
   int    cycle = 0;
 
   always #5 clk = !clk;
@@ -645,11 +646,38 @@ module tb_ctrl;
         xto,
         yto
     };
+    if (far_grid) begin
+      far_axis(xt, grid_x, image[0], image[2], image[6]);
+      far_axis(yt, grid_y, image[1], image[3], image[7]);
+    end
     image_comps = 1 + $urandom % 4;
     image_depth = 1 + $urandom % 16;
     image_signed = $urandom % 2;
     image_tiles_left = 1 + $urandom % 4;
     image_index = 0;
+  endfunction
+
+  // Moves one axis of an image anywhere on the 32-bit grid: at its top, just
+  // below a multiple of 2^16, or at a random place.
+  function automatic void far_axis(int unsigned tile_size, int unsigned tiles,
+                                   output int unsigned size, output int unsigned offset,
+                                   output int unsigned tile_offset);
+    longint span;
+    longint top;
+    longint start;
+    span = longint'(tiles - 1) * tile_size + 1 + $urandom % tile_size;
+    top  = 64'hFFFF_FFFF - span;
+    case ($urandom % 3)
+      0: start = top;
+      1: begin
+        start = (longint'(1 + $urandom % 16'hFFFF) << 16) - $urandom % 4096;
+        if (start > top) start = top;
+      end
+      default: start = {$urandom, $urandom} % (top + 1);
+    endcase
+    tile_offset = 32'(start);
+    offset      = 32'(start + $urandom % tile_size);
+    size        = 32'(start + span);
   endfunction
 
   function automatic job_desc next_job(bit allow_refusal);
@@ -668,7 +696,7 @@ module tb_ctrl;
 
   function automatic void mutate(job_desc job);
     case ($urandom % 16)
-      0:  job.ncomp = 0;
+      0:  job.ncomp = ($urandom % 2) ? 0 : 5 + $urandom % 3;
       1:  job.precision[$urandom%4] = 17 + $urandom % 10;
       2:  job.levels[$urandom%job.ncomp] = 6 + $urandom % 2;
       3:  job.xcb[0] = ($urandom % 2) ? 1 : 7;
@@ -817,13 +845,16 @@ module tb_ctrl;
       if (value != (hd_c_const("HD_IRQ_DONE") | hd_c_const("HD_IRQ_ERROR")))
         fail($sformatf("IRQ_STATUS %0x after a refusal", value));
       reg_write_ok("HD_REG_IRQ_ENABLE", hd_c_const("HD_IRQ_DONE"));
-      @(negedge clk);
+      @(posedge clk);
+      #1;
       if (!irq) fail("irq not raised for DONE");
       reg_write_ok("HD_REG_IRQ_STATUS", hd_c_const("HD_IRQ_DONE"));
-      @(negedge clk);
+      @(posedge clk);
+      #1;
       if (irq) fail("irq still high after DONE was cleared");
       reg_write_ok("HD_REG_IRQ_ENABLE", hd_c_const("HD_IRQ_ALL"));
-      @(negedge clk);
+      @(posedge clk);
+      #1;
       if (!irq) fail("irq not raised for ERROR");
       reg_write_ok("HD_REG_IRQ_STATUS", hd_c_const("HD_IRQ_ALL"));
       reg_read("HD_REG_STATE", value);
@@ -873,6 +904,7 @@ module tb_ctrl;
     stages_hold = 0;
     for (int m = 0; m < 17; m++) begin
       job_desc job;
+      int      reason;
       new_image();
       job = next_job(0);
       if (m < 16) begin
@@ -922,13 +954,18 @@ module tb_ctrl;
           default: job.first_tile = 0;
         endcase
       end else begin
+        // The exponent field has five bits, so the precision is kept at 13
+        // or below, which also keeps Mb within 30.
         job.irrev[0] = 1;
         job.mct = 0;
         job.guard[0] = 1;
+        job.roi_shift[0] = 0;
+        job.precision[0] = 1 + $urandom % 13;
         job.step_exp[0][0] = job.precision[0] + 17;
       end
-      if (job.check(model_header, WORK_BASE, SLOT_SIZE) == 0)
-        fail($sformatf("mutation %0d not refused by the model", m));
+      reason = job.check(model_header, WORK_BASE, SLOT_SIZE);
+      if (reason == 0) fail($sformatf("mutation %0d not refused by the model", m));
+      $display("mutation %0d refused with reason %0d", m, reason);
       model_submit(job);
       submit(job, err);
       if (err) fail("submit refused");
@@ -1241,6 +1278,373 @@ module tb_ctrl;
     wait_idle(400);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Refusal time of the field rules
+  // ---------------------------------------------------------------------------
+
+  // Clocks from the end of a SUBMIT to the status write of a descriptor that
+  // breaks a rule up to PRECINCT, with the encoder otherwise idle. The load
+  // takes 130 clocks and validation at most 100 more.
+  localparam int unsigned EARLY_REFUSAL_CLOCKS = 230;
+  localparam int unsigned LATE_REFUSAL_CLOCKS = 20_000;
+
+  // One 64 x 64 tile of four components with five levels and 4 x 4 blocks,
+  // so that a band walk over it takes far longer than the field rules.
+  function automatic job_desc wide_walk_job();
+    job_desc     job;
+    int unsigned single[8];
+    single = '{64, 64, 0, 0, 64, 64, 0, 0};
+    job = new();
+    job.make_valid(single, 1, 1, 4, 8, 0, 0);
+    job.first_tile = 1;
+    job.last_tile  = 1;
+    job.mct        = 0;
+    job.prog       = 0;
+    job.tp_split   = 0;
+    job.layers     = 2;
+    job.budget     = '{default: 0};
+    for (int c = 0; c < 4; c++) begin
+      job.irrev[c]     = 0;
+      job.levels[c]    = 5;
+      job.xcb[c]       = 2;
+      job.ycb[c]       = 2;
+      job.guard[c]     = 2;
+      job.roi_shift[c] = 0;
+      for (int r = 0; r < 6; r++) begin
+        job.ppx[c][r] = 15;
+        job.ppy[c][r] = 15;
+      end
+    end
+    job.number = job_count++;
+    return job;
+  endfunction
+
+  function automatic job_desc broken_job(int rule);
+    job_desc job;
+    job = wide_walk_job();
+    case (rule)
+      0:  job.ncomp = 5;
+      1:  job.ncomp = 6;
+      2:  job.ncomp = 7;
+      3:  job.ncomp = 0;
+      4:  job.precision[2] = 0;
+      5:  job.precision[3] = 17;
+      6:  job.levels[1] = 6;
+      7:  job.levels[3] = 7;
+      8:  job.xcb[0] = 1;
+      9:  job.ycb[2] = 7;
+      10: job.guard[3] = 0;
+      11: job.siz[2] = 64;
+      12: job.tiles_y = 2;
+      13: begin
+        job.siz = '{1500, 64, 0, 0, 1500, 64, 0, 0};
+      end
+      14: begin
+        job.ncomp = 2;
+        job.mct   = 1;
+      end
+      15: job.ppx[1][3] = 0;
+      16: job.ppy[3][5] = 0;
+      17: job.prog = 5;
+      18: begin
+        job.prog     = 3;
+        job.tp_split = 1;
+      end
+      19: job.layers = 0;
+      20: job.layers = 17;
+      21: begin
+        job.ncomp     = 6;
+        job.levels[0] = 7;
+        job.ppx[0][1] = 0;
+      end
+      22: begin
+        job.levels[2] = 7;
+        job.xcb[1]    = 0;
+      end
+      23: begin
+        job.xcb[3]    = 15;
+        job.guard[0]  = 0;
+        job.ppy[0][2] = 0;
+      end
+      24: begin
+        job.ppx[2][4] = 0;
+        job.siz       = '{64, 1100, 0, 0, 64, 1100, 0, 0};
+      end
+      25: begin
+        job.ncomp     = 3;
+        job.mct       = 1;
+        job.irrev[1]  = 1;
+        job.ppy[1][1] = 0;
+      end
+      26: begin
+        job.layers = 0;
+        job.prog   = 6;
+      end
+      default: begin
+        job.layers    = 0;
+        job.levels[0] = 0;
+        job.ppx[0][0] = 0;
+        job.ppy[0][0] = 0;
+      end
+    endcase
+    return job;
+  endfunction
+
+  localparam int BROKEN_JOBS = 28;
+
+  // Every field rule, and descriptors breaking several, must be refused with
+  // the lowest broken rule and in bounded time. Rules up to PRECINCT must end
+  // before the band walk. A legal descriptor then runs.
+  task automatic test_refuse_bound();
+    bit err;
+    set_work_area();
+    stages_hold = 0;
+    for (int rule = 0; rule < BROKEN_JOBS; rule++) begin
+      job_desc     job;
+      int          reason;
+      int unsigned limit;
+      int unsigned clocks;
+      job    = broken_job(rule);
+      reason = job.check(model_header, WORK_BASE, SLOT_SIZE);
+      if (reason == 0) fail($sformatf("broken descriptor %0d accepted by the model", rule));
+      limit = (reason <= int'(hd_c_const("HD_REF_PRECINCT"))) ? EARLY_REFUSAL_CLOCKS :
+          LATE_REFUSAL_CLOCKS;
+      model_submit(job);
+      submit(job, err);
+      if (err) fail("submit refused");
+      clocks = 0;
+      @(negedge clk);
+      while (!u_dut.status_push) begin
+        @(negedge clk);
+        if (++clocks > limit)
+          fail($sformatf(
+               "descriptor %0d (reason %0d) not refused within %0d clocks, STATE %08x",
+               rule,
+               reason,
+               limit,
+               {
+                 u_dut.status_count, u_dut.queue_count, 6'd0, u_dut.halted, u_dut.busy
+               }
+               ));
+      end
+      $display("descriptor %0d refused with reason %0d after %0d clocks", rule, reason, clocks);
+      wait_idle(100);
+      if (refused_expect.size() != 0 || unvalidated.size() != 0) fail("refusal status missing");
+    end
+    begin
+      job_desc job;
+      job = wide_walk_job();
+      if (job.check(model_header, WORK_BASE, SLOT_SIZE) != 0)
+        fail("the legal descriptor is refused by the model");
+      model_submit(job);
+      submit(job, err);
+      if (err) fail("submit refused");
+      wait_idle(400);
+      if (completed != 1) fail("the legal descriptor did not complete");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Interrupt clock
+  // ---------------------------------------------------------------------------
+
+  function automatic bit done_pending();
+    return (32'(u_dut.u_regs.irq_status) & hd_c_const("HD_IRQ_DONE")) != 0;
+  endfunction
+
+  // Returns one time step after the clock edge that writes a status entry
+  task automatic wait_status_write();
+    int clocks;
+    clocks = 0;
+    @(negedge clk);
+    while (!u_dut.status_push) begin
+      @(negedge clk);
+      if (++clocks > LATE_REFUSAL_CLOCKS) fail("no status entry written");
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic refuse_one();
+    job_desc job;
+    bit      err;
+    new_image();
+    job = next_job(0);
+    job.ncomp = 0;
+    model_submit(job);
+    submit(job, err);
+    if (err) fail("submit refused");
+  endtask
+
+  // irq follows the registered causes one clock later: after the status
+  // write, after an IRQ_STATUS clear and after IRQ_ENABLE writes. Every
+  // register write returns one time step after its access edge.
+  task automatic test_irq();
+    set_work_area();
+    reg_write_ok("HD_REG_IRQ_ENABLE", hd_c_const("HD_IRQ_DONE"));
+
+    // cause set by a status write
+    refuse_one();
+    wait_status_write();
+    if (!done_pending()) fail("DONE not set by the status write");
+    if (irq) fail("irq high in the clock in which DONE is set");
+    @(posedge clk);
+    #1;
+    if (!irq) fail("irq low one clock after DONE was set");
+
+    // cleared by IRQ_STATUS
+    reg_write_ok("HD_REG_IRQ_STATUS", hd_c_const("HD_IRQ_ALL"));
+    if (done_pending()) fail("DONE not cleared by the IRQ_STATUS write");
+    if (!irq) fail("irq low in the clock after the access edge of the IRQ_STATUS write");
+    @(posedge clk);
+    #1;
+    if (irq) fail("irq high one clock after DONE was cleared");
+    drain_status();
+
+    // disabled and enabled again by IRQ_ENABLE
+    refuse_one();
+    wait_status_write();
+    @(posedge clk);
+    #1;
+    if (!irq) fail("irq low one clock after the second DONE was set");
+    reg_write_ok("HD_REG_IRQ_ENABLE", 0);
+    if (!irq) fail("irq low in the clock after the access edge of the IRQ_ENABLE clear");
+    @(posedge clk);
+    #1;
+    if (irq) fail("irq high one clock after DONE was disabled");
+    reg_write_ok("HD_REG_IRQ_ENABLE", hd_c_const("HD_IRQ_DONE"));
+    if (irq) fail("irq high in the clock after the access edge of the IRQ_ENABLE set");
+    @(posedge clk);
+    #1;
+    if (!irq) fail("irq low one clock after DONE was enabled again");
+    drain_status();
+
+    // low from the start of a reset
+    fork
+      do_reset(3);
+      begin
+        @(negedge rst_n);
+        #1;
+        if (irq) fail("irq high while rst_n is low");
+      end
+    join
+    @(posedge clk);
+    #1;
+    if (irq) fail("irq high after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tiles far out on the reference grid
+  // ---------------------------------------------------------------------------
+
+  function automatic job_desc far_job(int unsigned image[8], int unsigned col, int unsigned row,
+                                      int unsigned levels, int unsigned precinct,
+                                      int unsigned block, int unsigned progression);
+    job_desc job;
+    job = new();
+    job.make_valid(image, 1, 1, 1, 8, 0, 0);
+    job.tiles_x      = int'((longint'(image[0]) - image[6] + image[4] - 1) / image[4]);
+    job.tiles_y      = int'((longint'(image[1]) - image[7] + image[5] - 1) / image[5]);
+    job.col          = col;
+    job.row          = row;
+    job.first_tile   = 1;
+    job.last_tile    = 1;
+    job.prog         = progression;
+    job.tp_split     = 0;
+    job.layers       = 1;
+    job.budget       = '{default: 0};
+    job.irrev[0]     = 0;
+    job.levels[0]    = levels;
+    job.xcb[0]       = block;
+    job.ycb[0]       = block;
+    job.guard[0]     = 2;
+    job.roi_shift[0] = 0;
+    for (int r = 0; r < 6; r++) begin
+      job.ppx[0][r] = precinct;
+      job.ppy[0][r] = precinct;
+    end
+    job.number = job_count++;
+    return job;
+  endfunction
+
+  task automatic test_far();
+    job_desc     jobs [$];
+    int unsigned image[8];
+    bit          err;
+    set_work_area();
+
+    // precinct 0x4000 in x and in y, no levels
+    image = '{32'h4000B, 4, 32'h40007, 0, 16, 4, 32'h40003, 0};
+    jobs.push_back(far_job(image, 0, 0, 0, 4, 2, 0));
+    image = '{4, 32'h4000B, 0, 32'h40007, 4, 16, 0, 32'h40003};
+    jobs.push_back(far_job(image, 0, 0, 0, 4, 2, 0));
+
+    // the last code block of the grid, also under RPCL
+    image = '{'1, 4, 32'hFFFF_FFFB, 0, 8, 4, 32'hFFFF_FFF7, 0};
+    jobs.push_back(far_job(image, 0, 0, 1, 2, 2, 0));
+    jobs.push_back(far_job(image, 0, 0, 0, 2, 2, 2));
+    image = '{4, '1, 0, 32'hFFFF_FFFB, 4, 8, 0, 32'hFFFF_FFF7};
+    jobs.push_back(far_job(image, 0, 0, 0, 2, 2, 0));
+
+    // tile column or row 15 of 16, ending at the top of the grid
+    image = '{'1, 8, 32'hFFFF_FE05, 0, 32'h20, 8, 32'hFFFF_FE00, 0};
+    jobs.push_back(far_job(image, 15, 0, 0, 15, 3, 0));
+    image = '{8, '1, 0, 32'hFFFF_FE05, 8, 32'h20, 0, 32'hFFFF_FE00};
+    jobs.push_back(far_job(image, 0, 15, 3, 15, 3, 4));
+
+    // tiles of 2^31 whose start plus size passes 2^32
+    image = '{
+        '1,
+        '1,
+        32'hFFFF_FC00,
+        32'hFFFF_FD00,
+        32'h8000_0000,
+        32'h8000_0000,
+        32'h7FFF_FE00,
+        32'h7FFF_FF00
+    };
+    jobs.push_back(far_job(image, 0, 0, 5, 6, 4, 0));
+    jobs.push_back(far_job(image, 1, 1, 5, 9, 5, 1));
+
+    // one tile of the largest size, and a tile above 2^31 at every level
+    image = '{
+        '1,
+        32'h8000_0100,
+        32'hFFFF_FC81,
+        32'h8000_0000,
+        '1,
+        '1,
+        32'hFFFF_FC00,
+        32'h7FFF_FF00
+    };
+    jobs.push_back(far_job(image, 0, 0, 5, 15, 4, 1));
+    image = '{
+        32'h8000_0400,
+        32'hC000_0305,
+        32'h8000_0000,
+        32'hC000_0003,
+        32'h400,
+        32'h100,
+        32'h8000_0000,
+        32'hC000_0000
+    };
+    jobs.push_back(far_job(image, 0, 2, 5, 6, 4, 3));
+
+    foreach (jobs[i]) begin
+      int reason;
+      reason = jobs[i].check(model_header, WORK_BASE, SLOT_SIZE);
+      if (reason != 0)
+        fail($sformatf("far descriptor %0d refused by the model with %0d", i, reason));
+      $display("far descriptor %0d: tile %0d %0d %0d %0d, %0d blocks, %0d nodes", i, jobs[i].tx0,
+               jobs[i].ty0, jobs[i].tx1, jobs[i].ty1, jobs[i].blocks, jobs[i].nodes);
+      model_submit(jobs[i]);
+      submit(jobs[i], err);
+      if (err) fail("submit refused");
+      wait_idle(400);
+    end
+    if (completed != jobs.size()) fail("far descriptors did not all complete");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "regs";
@@ -1248,6 +1652,7 @@ module tb_ctrl;
     if (!$value$plusargs("jobs=%d", jobs_wanted)) jobs_wanted = 24;
     if (!$value$plusargs("refuse_pct=%d", refuse_pct)) refuse_pct = 20;
     if (!$value$plusargs("pop_pct=%d", pop_pct)) pop_pct = 100;
+    far_grid = $test$plusargs("far");
     void'($urandom(seed));
     axi_err_valid = '0;
     axi_err_id    = '0;
@@ -1282,6 +1687,9 @@ module tb_ctrl;
       "nodes":  test_nodes();
       "nodes_edge": test_nodes_edge();
       "pop":    test_pop_race();
+      "refuse_bound": test_refuse_bound();
+      "irq":    test_irq();
+      "far":    test_far();
       default:  fail({"unknown test ", test});
     endcase
 
