@@ -73,6 +73,8 @@ module hd_ctrl_bands
   hd_band_e                  walk_band;
   logic         [       3:0] walk_index;
   logic                      walk_valid;
+  logic         [       2:0] walk_levels;
+  logic                      comp_end;
 
   // Source, style and step fields of the walked component are not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -87,13 +89,12 @@ module hd_ctrl_bands
 
   assign walk_cfg = job.comp[walk_comp];
 
-  always_comb begin
-    walk_last = 1'b0;
-    if ((walk_res == 3'd0 && walk_cfg.levels == 3'd0) ||
-        (walk_band == BAND_HH && walk_res == walk_cfg.levels)) begin
-      walk_last = (3'(walk_comp) + 3'd1 >= job.ncomp);
-    end
-  end
+  // Counts above the limits are refused earlier, and clamped so the walk ends
+  assign walk_levels = (walk_cfg.levels > 3'(LEVELS_LIMIT)) ? 3'(LEVELS_LIMIT) : walk_cfg.levels;
+  assign comp_end = (walk_res == 3'd0 && walk_levels == 3'd0) ||
+      (walk_band == BAND_HH && walk_res == walk_levels);
+  assign walk_last = comp_end &&
+      (walk_comp == COMP_W'(COMPS_MAX - 1) || 3'(walk_comp) + 3'd1 >= job.ncomp);
 
   // Exponent and magnitude bits of the band
   always_comb begin
@@ -110,7 +111,7 @@ module hd_ctrl_bands
     walk_step_bad = walk_cfg.irreversible && (6'(walk_eps) > 6'(precision) + 6'd16);
   end
 
-  assign walk_box = band_bounds(tile, walk_cfg.levels, walk_res, walk_band);
+  assign walk_box = band_bounds(tile, walk_levels, walk_res, walk_band);
   assign walk_xcb = cblk_exp(walk_cfg.xcb, walk_cfg.precincts[walk_res][3:0], walk_res);
   assign walk_ycb = cblk_exp(walk_cfg.ycb, walk_cfg.precincts[walk_res][7:4], walk_res);
 
@@ -127,8 +128,7 @@ module hd_ctrl_bands
     end else if (walk_step) begin
       if (walk_last) begin
         walk_comp <= walk_comp;
-      end else if ((walk_res == 3'd0 && walk_cfg.levels == 3'd0) ||
-                   (walk_band == BAND_HH && walk_res == walk_cfg.levels)) begin
+      end else if (comp_end) begin
         walk_comp  <= walk_comp + 2'd1;
         walk_res   <= '0;
         walk_band  <= BAND_LL;

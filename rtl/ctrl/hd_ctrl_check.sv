@@ -61,6 +61,7 @@ module hd_ctrl_check
   // Keep the lowest failing code, so rules may be evaluated in any order and
   // the first broken rule of the table is the one reported.
   hd_refusal_e        verdict;
+  hd_refusal_e        verdict_next;
   logic               fail_valid;
   hd_refusal_e        fail_code;
 
@@ -71,6 +72,12 @@ module hd_ctrl_check
       return code;
     end
     return current;
+  endfunction
+
+  // A step is skipped once the kept reason is at or below the last rule it
+  // could break, so no step reads a field that an earlier rule refused.
+  function automatic logic settled(input hd_refusal_e current, input hd_refusal_e last);
+    return (current != REF_NONE) && (current <= last);
   endfunction
 
   // Rules found broken in one clock are kept as a vector and encoded once,
@@ -177,11 +184,12 @@ module hd_ctrl_check
       .product     (mul_product)
   );
 
-  localparam logic [2:0] PRODUCT_X_START = 3'd0;
-  localparam logic [2:0] PRODUCT_Y_START = 3'd1;
-  localparam logic [2:0] PRODUCT_X_SPAN = 3'd2;
-  localparam logic [2:0] PRODUCT_Y_SPAN = 3'd3;
-  localparam logic [2:0] PRODUCT_INDEX = 3'd4;
+  // The tile index goes first, because every status entry carries it.
+  localparam logic [2:0] PRODUCT_INDEX = 3'd0;
+  localparam logic [2:0] PRODUCT_X_START = 3'd1;
+  localparam logic [2:0] PRODUCT_Y_START = 3'd2;
+  localparam logic [2:0] PRODUCT_X_SPAN = 3'd3;
+  localparam logic [2:0] PRODUCT_Y_SPAN = 3'd4;
   localparam logic [2:0] PRODUCT_TABLE = 3'd5;
   localparam logic [2:0] PRODUCT_SLOT = 3'd6;
 
@@ -201,6 +209,10 @@ module hd_ctrl_check
     mul_a = job.xtsiz;
     mul_b = job.tile_col;
     case (step)
+      PRODUCT_INDEX: begin
+        mul_a = 32'(job.tiles_x);
+        mul_b = job.tile_row;
+      end
       PRODUCT_X_START: begin
         mul_a = job.xtsiz;
         mul_b = job.tile_col;
@@ -216,10 +228,6 @@ module hd_ctrl_check
       PRODUCT_Y_SPAN: begin
         mul_a = job.ytsiz;
         mul_b = job.tiles_y;
-      end
-      PRODUCT_INDEX: begin
-        mul_a = 32'(job.tiles_x);
-        mul_b = job.tile_row;
       end
       PRODUCT_TABLE: begin
         mul_a = entry_code;
@@ -436,6 +444,19 @@ module hd_ctrl_check
   assign fail_valid = (broken != '0);
   assign fail_code  = first_rule(broken);
 
+  check_state_e after_product;
+  check_state_e after_walk;
+
+  always_comb begin
+    if (step == PRODUCT_INDEX && settled(verdict_next, REF_GEOMETRY)) begin
+      after_product = CHK_DONE;
+    end else begin
+      after_product = (step == PRODUCT_Y_SPAN) ? CHK_TILE : CHK_PRODUCT;
+    end
+  end
+
+  assign after_walk = settled(verdict_next, REF_LAYERS) ? CHK_PLAN : CHK_LAYERS;
+
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) begin
       state <= CHK_IDLE;
@@ -448,27 +469,18 @@ module hd_ctrl_check
           end
         end
         CHK_FIELDS: begin
-          step  <= PRODUCT_X_START;
+          step  <= PRODUCT_INDEX;
           state <= CHK_PRODUCT;
         end
         CHK_PRODUCT: state <= CHK_PRODUCT_WAIT;
         CHK_PRODUCT_WAIT: begin
           if (!mul_busy) begin
             step  <= step + 3'd1;
-            state <= (step == PRODUCT_INDEX) ? CHK_TILE : CHK_PRODUCT;
+            state <= after_product;
           end
         end
-        CHK_TILE: state <= CHK_TILE_SIZE;
-        CHK_TILE_SIZE: begin
-          // Later rules depend on the tile and the band geometry.
-          if (lowest(
-                  verdict, fail_valid ? fail_code : REF_NONE
-              ) inside {[REF_COMPONENTS : REF_PRECINCT]}) begin
-            state <= CHK_DONE;
-          end else begin
-            state <= CHK_BANDS;
-          end
-        end
+        CHK_TILE: state <= settled(verdict_next, REF_GEOMETRY) ? CHK_DONE : CHK_TILE_SIZE;
+        CHK_TILE_SIZE: state <= settled(verdict_next, REF_PRECINCT) ? CHK_DONE : CHK_BANDS;
         CHK_BANDS: begin
           if (walk_last) begin
             state <= CHK_BANDS_DRAIN;
@@ -477,13 +489,13 @@ module hd_ctrl_check
         CHK_BANDS_DRAIN: begin
           // Nodes only matter once the block count is within its limit.
           if (!pipe_busy) begin
-            state <= (block_sum > 14'(BLOCKS_MAX)) ? CHK_LAYERS : CHK_NODES;
+            state <= (block_sum > 14'(BLOCKS_MAX)) ? after_walk : CHK_NODES;
           end
         end
         CHK_NODES: state <= CHK_NODES_WAIT;
         CHK_NODES_WAIT: begin
           if (!nodes_busy) begin
-            state <= walk_last ? CHK_LAYERS : CHK_NODES;
+            state <= walk_last ? after_walk : CHK_NODES;
           end
         end
         CHK_LAYERS: begin
@@ -491,7 +503,7 @@ module hd_ctrl_check
             state <= CHK_PLAN;
           end
         end
-        CHK_PLAN: state <= CHK_PLAN_AREA;
+        CHK_PLAN: state <= settled(verdict_next, REF_SLOT_SIZE) ? CHK_DONE : CHK_PLAN_AREA;
         CHK_PLAN_AREA: begin
           step  <= PRODUCT_TABLE;
           state <= CHK_AREA;
@@ -517,11 +529,14 @@ module hd_ctrl_check
   always_ff @(posedge clk) begin
     if (state == CHK_PRODUCT_WAIT && !mul_busy) begin
       case (step)
+        PRODUCT_INDEX: begin
+          index_product <= mul_product;
+          tile_index    <= 16'(mul_product + 48'(job.tile_col));
+        end
         PRODUCT_X_START: x_start <= 48'(job.xtosiz) + mul_product;
         PRODUCT_Y_START: y_start <= 48'(job.ytosiz) + mul_product;
         PRODUCT_X_SPAN:  x_span <= mul_product;
-        PRODUCT_Y_SPAN:  y_span <= mul_product;
-        default:         index_product <= mul_product;
+        default:         y_span <= mul_product;
       endcase
     end
     if (state == CHK_AREA_WAIT && !mul_busy && step == PRODUCT_TABLE) begin
@@ -538,15 +553,16 @@ module hd_ctrl_check
           job.xsiz;
       tile.y1    <= (y_start + 48'(job.ytsiz) < 48'(job.ysiz)) ? 32'(y_start + 48'(job.ytsiz)) :
           job.ysiz;
-      tile_index <= 16'(index_product + 48'(job.tile_col));
     end
   end
+
+  assign verdict_next = fail_valid ? lowest(verdict, fail_code) : verdict;
 
   always_ff @(posedge clk) begin
     if (state == CHK_IDLE || (state == CHK_DONE && start)) begin
       verdict <= REF_NONE;
-    end else if (fail_valid) begin
-      verdict <= lowest(verdict, fail_code);
+    end else begin
+      verdict <= verdict_next;
     end
   end
 
