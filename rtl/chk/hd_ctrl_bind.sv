@@ -5,7 +5,8 @@
 
 bind hd_ctrl hd_ctrl_chk #(
     .COUNT_W(hd_ctrl_pkg::COUNT_W),
-    .JOBS   (7)
+    .JOBS   (7),
+    .CAUSES (hd_ctrl_pkg::IRQ_CAUSES)
 ) u_ctrl_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -17,6 +18,8 @@ bind hd_ctrl hd_ctrl_chk #(
     .pready(apb.pready),
     .pslverr(apb.pslverr),
     .irq(irq),
+    .irq_status(u_regs.irq_status),
+    .irq_enable(u_regs.irq_enable),
     .queue_full(queue_full),
     .queue_count(queue_count),
     .status_count(status_count),

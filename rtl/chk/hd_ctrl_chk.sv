@@ -7,7 +7,8 @@ module hd_ctrl_chk
   import hd_pkg::*;
 #(
     parameter int unsigned COUNT_W = 4,
-    parameter int unsigned JOBS    = 7
+    parameter int unsigned JOBS    = 7,
+    parameter int unsigned CAUSES  = 4
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -19,6 +20,8 @@ module hd_ctrl_chk
     input logic                                      pready,
     input logic                                      pslverr,
     input logic                                      irq,
+    input logic [ CAUSES-1:0]                        irq_status,
+    input logic [ CAUSES-1:0]                        irq_enable,
     input logic                                      queue_full,
     input logic [COUNT_W-1:0]                        queue_count,
     input logic [COUNT_W-1:0]                        status_count,
@@ -58,6 +61,14 @@ module hd_ctrl_chk
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  // irq is the enabled causes of one clock earlier
+  logic irq_due;
+
+  assign irq_due = |(irq_status & irq_enable);
+
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> irq == $past(irq_due));
 
   // A submit holds the bus for the copy only, at most 130 clocks in all
   logic [7:0] wait_clocks;

@@ -200,15 +200,22 @@ module hd_ctrl_regs
   assign irq_events[IRQ_SPACE] = ev_space;
   assign irq_clear = (write_fire && address == REG_IRQ_STATUS) ? IRQ_CAUSES'(write_data) : '0;
 
+  logic irq_raised;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
+      irq_raised <= 1'b0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | irq_events;
+      irq_raised <= |(irq_status & irq_enable);
     end
   end
 
-  assign irq = rst_n && |(irq_status & irq_enable);
+  // The flop alone would stay high until the first clock edge of a reset, so
+  // it is gated with rst_n. The flop is low whenever rst_n rises, so the gate
+  // cannot pulse.
+  assign irq = rst_n && irq_raised;
 
   // ---------------------------------------------------------------------------
   // Performance counters
