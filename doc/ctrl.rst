@@ -43,6 +43,11 @@ empty queue removes that entry in the same clock. ``BUSY`` is set while a tile s
 in progress. ``WORK_BASE`` and ``SLOT_SIZE`` keep 16-byte granularity and
 their low four bits read as zero.
 
+``irq`` is a flop that holds the OR of the pending and enabled causes,
+gated by ``rst_n``. It follows a cause or enable bit one clock later and is
+low from the start of a reset. Because the flop is low whenever ``rst_n``
+rises, the gate cannot pulse.
+
 2. Validation
 =============
 
@@ -55,10 +60,10 @@ is the first broken rule of the specification's table.
 1. Field rules in one clock: component count, precision, levels, code-block
    size, guard bits, the range part of GEOMETRY, MCT, precinct sizes,
    progression and TP_SPLIT, layer count.
-2. Five sequential products: the tile start in x and y, the tile grid span in
-   x and y, and ``tile_row * tiles_x``.
-3. Tile bounds, grid consistency, ``Isot`` and TILE_SIZE. A descriptor that
-   already fails a rule up to PRECINCT ends here.
+2. Five sequential products: ``tile_row * tiles_x`` first, because the
+   status entry of a refusal carries the tile index, then the tile start in
+   x and y and the tile grid span in x and y.
+3. Tile bounds, grid consistency, ``Isot`` and TILE_SIZE.
 4. Band walk, one band a clock through a three-stage pipeline: band bounds,
    block grid, block count, Mb, P_max and the STEP rule.
 5. Tag-tree nodes, one band at a time, when the block count is within
@@ -67,6 +72,37 @@ is the first broken rule of the specification's table.
 7. BLOCKS, NODES, PLANES, ROI_SHIFT, SIZ_CHANGE and NO_MAIN, and the entry
    sizes of the slot layout.
 8. Two products for the pass-table offset and the slot size, then SLOT_SIZE.
+
+A step is skipped once the kept reason is at or below the last rule that the
+step can break, so no step reads a field that an earlier rule has refused
+and no refused field can stall validation. The points at which validation
+ends early are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kept reason
+     - Validation ends after
+   * - COMPONENTS to GEOMETRY, from the field rules
+     - The index product
+   * - GEOMETRY, from the grid rule
+     - The grid rule
+   * - TILE_SIZE, MCT or PRECINCT
+     - TILE_SIZE, before any band is walked
+   * - BLOCKS to SLOT_SIZE, found in step 7
+     - Step 7, without the area products
+
+A descriptor that breaks a rule up to PRECINCT is therefore refused at most
+100 clocks after its validation starts. The layer budgets are skipped when
+the kept reason is LAYERS or lower. The band walk is also bounded on its
+own. It walks no resolution above LEVELS_LIMIT and no component after
+component 3, whatever the level and component counts hold.
+
+Reference-grid values are held in 32 bits. Tile starts, tile ends and grid
+spans are formed in 48 bits, and band edges and cell counts use 33-bit sums,
+so no value wraps anywhere on the 32-bit grid. Block grids saturate at 8,191
+cells a side, the block sum at 16,383 and the node sum at 65,535, which are
+all above the limits they are checked against.
 
 A band whose offset exceeds the tile origin is clamped to a first coordinate
 of zero. The shared ``band_box`` function wraps in that case, so the check
@@ -232,11 +268,12 @@ in both arbiter checkers and ``a_flush_until_idle`` in ``hd_ctrl_chk``).
 ===============
 
 The bound checkers are ``hd_ctrl_chk`` and ``hd_axi_rd_chk`` with
-``hd_axi_wr_chk``. They cover the APB phases, PSLVERR with PREADY, the
-130-clock submit, queue and status counts, held job offers, flush until idle,
-AXI VALID stability, burst legality, outstanding limits, responses that match
-an outstanding burst, the RREADY rule, no grant during a flush and no
-address offered when a flush ends. The flush rules are written twice, as
+``hd_axi_wr_chk``. They cover the APB phases, PSLVERR with PREADY, ``irq``
+one clock after the enabled causes, the 130-clock submit, queue and status
+counts, held job offers, flush until idle, AXI VALID stability, burst
+legality, outstanding limits, responses that match an outstanding burst, the
+RREADY rule, no grant during a flush and no address offered when a flush
+ends. The flush rules are written twice, as
 concurrent properties and as single clocked expressions for the proof flow.
 No proof has been run on them.
 
@@ -256,6 +293,22 @@ The tests are listed below.
        SPACE cause
    * - ``ctrl_refuse``
      - One descriptor for each refusal reason except NODES
+   * - ``ctrl_refuse_bound``
+     - One descriptor for each field rule, five to seven components and
+       descriptors that break several rules, each refused with the lowest
+       reason within 230 clocks of the end of its ``SUBMIT`` for rules up
+       to PRECINCT and 20,000 otherwise, then a legal tile
+   * - ``ctrl_irq``
+     - ``irq`` one clock after the status write that sets DONE, after an
+       ``IRQ_STATUS`` clear and after ``IRQ_ENABLE`` writes, and low during
+       reset
+   * - ``ctrl_far_grid``
+     - Tiles far out on the reference grid: a precinct at 0x4000, the last
+       code block of the grid, a tile column ending at 2^32 - 1, and tiles
+       of 2^31 whose start plus size passes 2^32
+   * - ``ctrl_far_flow_s15``, ``ctrl_far_validate_s16``
+     - The random flow with images anywhere on the 32-bit grid, at its top
+       and just below multiples of 2^16
    * - ``ctrl_nodes``, ``ctrl_nodes_edge``
      - 4,000 blocks with 8,800 tag-tree nodes, and exactly BLOCKS_MAX blocks
        with too many nodes, both refused with NODES
@@ -299,17 +352,18 @@ test T=<folder or test>``.
      - All pass. The flush tests answered 3 and 7 to 8 offered bursts a
        port inside the arbiters. These were run from a binary built with
        the runner's options but ``-O0`` for Verilator and the C++.
-   * - ``ctrl``, every test but ``ctrl_overlap_s14``
-     - All eighteen pass. Three reads met an arriving entry in
-       ``ctrl_read_race_s13``.
-   * - ``ctrl_overlap_s14``
-     - Passes. The second verdict was ready 684 clocks after the first
-       offer opened, while it was held. Run from a binary built with the
-       runner's Verilator options and the C++ compiled at ``-O0``.
+   * - ``ctrl``, 24 tests
+     - All pass. Field refusals up to PRECINCT were written 134 to 150
+       clocks after the end of their ``SUBMIT`` in ``ctrl_refuse_bound``.
+       Three reads met an arriving entry in ``ctrl_read_race_s13``. In
+       ``ctrl_overlap_s14`` the second verdict was ready 684 clocks after
+       the first offer opened, while it was held.
    * - Top-level error, abort and reset tests
      - Not run (``error_response_s1``, ``abort_s1``, ``reset_mid_s1``,
        ``reset_first_cycle``, ``refuse``, ``queue_full``, ``status_full``,
        ``regs`` and the smoke tests)
 
-Synthesis and mutation runs have not been made on these blocks since the
-flush rules changed.
+The eight mutants of ``hd_ctrl`` in the mutant table were run with
+``scripts/mutants.py run --only`` on this revision. Six are killed, M31 is
+waived and M38 keeps its equivalence waiver. Synthesis has not been run on
+these blocks since the flush rules changed.
