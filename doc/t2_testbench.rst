@@ -256,7 +256,9 @@ The directed tiles of ``+directed`` are listed below.
 =========
 
 Every check stops the test at its first failure with a ``TEST FAILED``
-line. The checks are listed below.
+line, except the two clock bounds (sweep clocks and rate stage clocks). A
+missed bound prints an ``ERROR`` line and fails the test at its end, so the
+model comparisons after it still run. The checks are listed below.
 
 .. list-table::
    :header-rows: 1

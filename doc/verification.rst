@@ -485,7 +485,9 @@ out of the CI list keeps its name and plusargs in ``make regress``. The
 top-level tests are listed below with the list that holds them and, for a
 test that runs only in regression, the CI test that covers its case. The
 unit lists all run in CI. Tests marked (KF) are in
-``dv/known_failures.list``.
+``dv/known_failures.list``, and each counts as a known failure only when
+every failure line of its log matches the expression of its entry
+(Hoddesdon-J2K Top-Level Testbench, section 5).
 
 .. list-table::
    :header-rows: 1
@@ -1521,9 +1523,11 @@ of the following holds:
 * A design file of ``rtl/hd_top.f`` that holds an ``always`` block has no
   data, because no test built it.
 * The line or branch total is under 90% and ``coverage_total`` is not
-  listed in ``dv/known_failures.list``.
-* A cover point bin is missed and ``coverage_points`` is not listed there,
-  or there is no cover point data at all.
+  listed in ``dv/known_failures.list`` with an expression that matches the
+  printed shortfall (``total under 90% (lines ..., branches ...)``).
+* A cover point bin is missed and ``coverage_points`` is not listed there
+  with an expression that matches ``N cover point bins missed``, or there
+  is no cover point data at all.
 
 A failing test is not counted, and the report names it. The testbenches
 end a failing test in ``$fatal``, which aborts before the data file is

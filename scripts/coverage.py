@@ -184,6 +184,11 @@ def unmeasured(files):
     return missing
 
 
+def listed(known, name, message):
+    # A listed coverage miss is known only when its regex matches the message
+    return name in known and known[name][0].search(message) is not None
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", default="build/test", help="test build folder")
@@ -238,10 +243,12 @@ def main():
         if TOTAL_ISSUE in known:
             print("coverage: listed as a known issue but met: %s" % TOTAL_ISSUE)
     else:
-        if TOTAL_ISSUE in known:
-            print("coverage: known issue: %s: %s" % (TOTAL_ISSUE, known[TOTAL_ISSUE]))
+        message = "total under %.0f%% (lines %.1f%%, branches %.1f%%)" % (
+            TARGET, line_total, branch_total)
+        if listed(known, TOTAL_ISSUE, message):
+            print("coverage: known issue: %s: %s (%s)" % (TOTAL_ISSUE, known[TOTAL_ISSUE][1], message))
         else:
-            print("coverage: FAILED: total under %.0f%%" % TARGET)
+            print("coverage: FAILED: %s" % message)
             failed = True
 
     # Cover points
@@ -256,10 +263,11 @@ def main():
             "" if not point["missed"] else ", missed: " + " ".join(point["missed"])))
         missed += point["total"] - point["hit"]
     if points and missed:
-        if POINTS_ISSUE in known:
-            print("coverage: known issue: %s: %s" % (POINTS_ISSUE, known[POINTS_ISSUE]))
+        message = "%d cover point bins missed" % missed
+        if listed(known, POINTS_ISSUE, message):
+            print("coverage: known issue: %s: %s (%s)" % (POINTS_ISSUE, known[POINTS_ISSUE][1], message))
         else:
-            print("coverage: FAILED: %d cover point bins missed" % missed)
+            print("coverage: FAILED: %s" % message)
             failed = True
     return 1 if failed else 0
 

@@ -57,16 +57,64 @@ def read_list(path):
     return tests
 
 
+# Failure lines: the "ERROR" and "TEST FAILED:" lines of the testbenches, a
+# failed case of the model_ffmpeg testbench (every "case N ...:" line except
+# its passing and fill lines, which give a byte count), and Verilator's
+# %Error and %Fatal lines of an assertion, $error or $fatal. Two lines only
+# repeat a failure printed before them and are left out: the $stop line
+# that Verilator adds to every $error or $fatal, and the $fatal with which
+# a testbench ends the run after its TEST FAILED line.
+FAILURE_LINE = re.compile(r"\bERROR\b|TEST FAILED|%Error|%Fatal|^case \d+[^:]*: (?!\d+ bytes, )")
+STOP_LINE = re.compile(r"%Error: .*Verilog \$stop")
+FATAL_LINE = re.compile(r"%Fatal")
+
+
+def failure_lines(text):
+    lines = []
+    ended = False
+    for line in text.splitlines():
+        if not FAILURE_LINE.search(line) or STOP_LINE.search(line):
+            continue
+        if ended and FATAL_LINE.search(line):
+            continue
+        ended = ended or "TEST FAILED" in line
+        lines.append(line.strip())
+    return lines
+
+
+# Each line of the known failures: <test> "<regex>" <reason>. A failure of
+# a listed test is known only when every failure line matches the regex.
+KNOWN_LINE = re.compile(r'(\S+)\s+"([^"]*)"\s+(.*)')
+
+
 def read_known():
     known = {}
     path = ROOT / "dv" / "known_failures.list"
     if path.exists():
-        for line in path.read_text().splitlines():
+        for number, line in enumerate(path.read_text().splitlines(), 1):
             line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+            if not line or line.startswith("#"):
+                continue
+            match = KNOWN_LINE.fullmatch(line)
+            if not match:
+                raise SystemExit("%s:%d: not <test> \"<regex>\" <reason>" % (path, number))
+            name, pattern, reason = match.groups()
+            known[name] = (re.compile(pattern), reason.strip())
     return known
+
+
+def known_failure(known, name, result):
+    # The matched failure lines, or None and the reason the failure is not
+    # the listed one
+    if result.get("lines") is None:
+        return None, "the run did not end"
+    if not result["lines"]:
+        return None, "no failure line"
+    pattern = known[name][0]
+    for line in result["lines"]:
+        if not pattern.search(line):
+            return None, "unmatched: " + line
+    return result["lines"], ""
 
 
 def timed(cmd, log, timeout=None, mode="w"):
@@ -151,14 +199,19 @@ def run(tdir, name, args, timeout, coverage):
     start = time.time()
     rc, cpu, expired = timed(cmd, log, timeout)
     if expired:
-        return False, "wall-clock time-out after %d s" % timeout, time.time() - start, cpu
+        return False, {"why": "wall-clock time-out after %d s" % timeout}, time.time() - start, cpu
     text = log.read_text(errors="replace")
     ok = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    why = ""
+    result = {"why": ""}
     if not ok:
-        failed = [l for l in text.splitlines() if "TEST FAILED" in l or "%Error" in l]
-        why = failed[0] if failed else "exit %d, no TEST PASSED line" % rc
-    return ok, why, time.time() - start, cpu
+        lines = failure_lines(text)
+        result["why"] = lines[0] if lines else "exit %d, no TEST PASSED line" % rc
+        # A run killed by a signal did not end, whatever it printed before
+        if rc < 0:
+            result["why"] = "killed by signal %d, %s" % (-rc, result["why"])
+        else:
+            result["lines"] = lines
+    return ok, result, time.time() - start, cpu
 
 
 def main():
@@ -259,22 +312,31 @@ def main():
                     ready.append(((1, not heavy(folder), -last.get(name, 0.0), order), 1, "run",
                                   (folder, name, args)))
                 else:
-                    (known_failed if name in known else failed).append((name, "build failed"))
+                    failed.append((name, "build failed"))
             ready.sort(key=lambda task: task[0])
             continue
         name = item[1]
-        ok, why, secs, used = result
+        ok, outcome, secs, used = result
         cpu["run"] += used
         last[name] = used
+        matched, unmatched = None, ""
+        if not ok and name in known:
+            matched, unmatched = known_failure(known, name, outcome)
         if ok:
             passed.append(name)
             if name in known:
                 unexpected_pass.append(name)
             print("PASS %-36s %6.1fs %7.1fs cpu" % (name, secs, used), flush=True)
-        elif name in known:
-            known_failed.append((name, why))
-            print("KNOWN-FAIL %-30s %s" % (name, known[name]), flush=True)
+        elif matched:
+            known_failed.append((name, matched[0]))
+            print("KNOWN-FAIL %-30s %6.1fs %7.1fs cpu %s" % (name, secs, used, known[name][1]),
+                  flush=True)
+            for line in matched:
+                print("  matched: %s" % line, flush=True)
         else:
+            why = outcome["why"]
+            if name in known:
+                why = "not the listed failure, %s (first failure line: %s)" % (unmatched, why)
             failed.append((name, why))
             print("FAIL %-36s %s" % (name, why), flush=True)
 
@@ -291,8 +353,8 @@ def main():
 
     for name, why in failed:
         print("failed: %s: %s" % (name, why))
-    for name, why in known_failed:
-        print("known issue: %s: %s (%s)" % (name, known[name], why))
+    for name, line in known_failed:
+        print("known issue: %s: %s (%s)" % (name, known[name][1], line))
     for name in unexpected_pass:
         print("listed as known failure but passed: %s" % name)
     print("cpu: %.1f min in builds, %.1f min in test runs" % (cpu["build"] / 60, cpu["run"] / 60))

@@ -87,6 +87,7 @@ class hd_tb_scoreboard;
   string      worst_unjudged_case = "none";
   real        worst_decoder       = -1.0;
   string      worst_decoder_case  = "none";
+  string      recon_miss;
 
   function new(hd_tb_mem mem);
     this.mem = mem;
@@ -1138,7 +1139,8 @@ class hd_tb_scoreboard;
     if (fault == "ROI") begin
       hd_tb_report::info({case_name, ": decoded by OpenJPEG, because ffmpeg 7.1 misdecodes ROI blocks"});
       if (recon(command, base, case_name, "opj", refusal) != 0)
-        hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on OpenJPEG", refusal});
+        hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on OpenJPEG", refusal,
+                                  recon_miss});
       else lossy_checked++;
       return;
     end
@@ -1152,7 +1154,7 @@ class hd_tb_scoreboard;
     limit = (status == 3) ? ffmpeg_feature({base, ".ffmpeg.recon.refused"}) : "";
     if (ffmpeg_only) begin
       hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed on ffmpeg", refusal,
-                                ", and OpenJPEG cannot decode its deepest block"});
+                                recon_miss, ", and OpenJPEG cannot decode its deepest block"});
       return;
     end
     if (limit != "" || fault != "") begin
@@ -1203,12 +1205,13 @@ class hd_tb_scoreboard;
                          });
       return;
     end
-    hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed", refusal});
+    hd_tb_report::late_error({case_name, ": 9/7 reconstruction check failed", refusal, recon_miss});
   endfunction
 
   // Runs the double model on the encoder's indices and keeps the largest
   // PSNR difference of the judged components, of the others, and of the
-  // decoder's reconstruction, which is reported only. Returns the script's
+  // decoder's reconstruction, which is reported only. Judged components
+  // beyond the 0.2 dB limit go in recon_miss. Returns the script's
   // status: 0 passed, 1 failed, 3 the decoder refused the codestream, with
   // its messages in the result path with .refused appended and the first
   // error line in refusal.
@@ -1218,6 +1221,7 @@ class hd_tb_scoreboard;
     int    status;
     int    fd;
     refusal = "";
+    recon_miss = "";
     void'($system({"rm -f ", result_path, " ", result_path, ".refused"}));
     status = $system({command, decoder, " --result ", result_path});
     fd = $fopen({result_path, ".refused"}, "r");
@@ -1243,6 +1247,10 @@ class hd_tb_scoreboard;
       if ($fscanf(fd, "%d %d %f %f %f %f %f", comp, judged, difference, encoder_db, model_db,
                   decoded_db, decoder_difference) != 7)
         break;
+      if (judged && difference > 0.2)
+        recon_miss = {recon_miss, $sformatf(
+                      ", component %0d %0.3f dB from the double model (%0.3f against %0.3f dB), %0.3f dB beyond the 0.2 dB limit",
+                      comp, difference, encoder_db, model_db, difference - 0.2)};
       if (judged && difference > worst_judged) begin
         worst_judged      = difference;
         worst_judged_case = $sformatf("%s comp %0d, encoder %0.3f against %0.3f dB", case_name,

@@ -120,6 +120,15 @@ module tb_t2;
     $fatal(1, why);
   endfunction
 
+  // A missed clock bound is printed at once and fails the test at its end,
+  // so that the model comparisons after it still run
+  int bound_misses = 0;
+
+  function automatic void late_fail(string why);
+    $display("ERROR %s", why);
+    bound_misses++;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > limit) fail("watchdog: no progress");
@@ -1205,7 +1214,7 @@ module tb_t2;
              t, sweep_index, sweep_worst, bound, blocks, packets);
     if (sweep_index != 16) fail($sformatf("tile %0d: %0d threshold sweeps, want 16", t, sweep_index));
     if (int'(sweep_worst) > bound)
-      fail($sformatf("tile %0d: threshold sweep of %0d clocks, bound %0d", t, sweep_worst, bound));
+      late_fail($sformatf("tile %0d: threshold sweep of %0d clocks, bound %0d", t, sweep_worst, bound));
   endfunction
 
   // No 0xFF followed by a byte above 0x8F except the SOP and EPH markers, and
@@ -1455,7 +1464,7 @@ module tb_t2;
     $display("tile %0d: rate stage %0d clocks, bound %0d (%0d%%)", t, clocks, bound,
              clocks * 100 / bound);
     if (clocks > bound)
-      fail($sformatf("tile %0d: rate stage takes %0d clocks, bound %0d", t, clocks, bound));
+      late_fail($sformatf("tile %0d: rate stage takes %0d clocks, bound %0d", t, clocks, bound));
   endfunction
 
   function automatic int tile_passes();
@@ -1770,6 +1779,7 @@ module tb_t2;
       if (fill_check && fill_short > 0)
         fail($sformatf("%0d of %0d layers below 97%% of their budget", fill_short, fill_layers));
     end
+    if (bound_misses > 0) fail($sformatf("%0d clock bounds missed", bound_misses));
     $display("TEST PASSED");
     $finish;
   end
