@@ -6,8 +6,13 @@ Known Issues
 ============================
 
 The tests and mutants below fail on main. They stay in their lists, and
-``dv/known_failures.list`` carries the same names, so the runner reports them
-as known issues instead of failures. Each is given with its reason.
+``dv/known_failures.list`` carries each test with an expression for the
+failure lines it prints. The runner reports that failure as a known issue
+and any other failure of the same test as a failure (Hoddesdon-J2K Top-Level
+Testbench, section 5). The expressions of ``constrained_s24``,
+``perf_big16``, ``perf_worst_lossy`` and ``perf_worst_cb32`` were written
+from the testbench code and the figures of earlier runs, because those
+tests were not run on this revision. Each test is given with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -71,6 +76,27 @@ as known issues instead of failures. Each is given with its reason.
        617,776 clocks against the bound of 387,565 of the encoder
        specification, section 10.6 (``make test T=t2_stream_cost_s78`` on
        the merged revision, 625,340 on commit d1a1969, section 2).
+   * - ``perf_lossless`` (``make perf``)
+     - MQ busy is 74.2% against the target of 75% on the lossless target
+       tiles of 64 x 64 blocks (section 3).
+   * - ``perf_lossy`` (``make perf``)
+     - MQ busy is 69.3% against 75% on the 9/7 target tiles of 64 x 64
+       blocks with sixteen budgeted layers (section 3).
+   * - ``perf_cb32`` (``make perf``)
+     - The 9/7 target tiles of 32 x 32 blocks run at 1.548 cycles a sample
+       against 1.1, with the rate stage at 1.558 of the tile period at one
+       sample a clock against 0.9 and MQ busy at 74.8% against 75%
+       (section 3).
+   * - ``perf_light_lossless``, ``perf_light_lossy`` (``make perf``)
+     - MQ busy is 59.7% (lossless) and 53.1% (9/7) against 75% on target
+       tiles at the light end of the workload, 8.39 and 9.00 pairs a sample
+       (section 3).
+   * - ``perf_worst_lossy``, ``perf_worst_cb32`` (``make perf``)
+     - On the worst-case target tiles, MQ busy was 67.9% against 75% with
+       64 x 64 blocks, and with 32 x 32 blocks the tile period was 1.705
+       cycles a sample against 1.1, set by the rate stage at 1.70 of the
+       period against 0.9 (commit 10c4007, not run on this revision,
+       section 3).
 
 2. Features Not Built
 =====================
@@ -130,34 +156,82 @@ yet.
 3. Targets Not Met or Not Measured
 ==================================
 
-* MQ busy during block coding on the lossless target tiles with 64 x 64
-  blocks is 74.2% against 75% (``perf_lossless`` of ``make perf`` on
-  commit 749e0ba, tile period 0.839 cycles a sample, and 74.1% on the
-  lane's own commit 3bfe6f4), the best of two
-  attempts (the stripe-change window load, then the four-bank coder with
-  row memories and the pass engine's step changes). Lanes take a pair in
-  94.5% of the clocks in which they hold a block, but hold none in 21.6%
-  of the lane clocks of block coding, which the block fetch over port A
-  (at least 1,024 beats for a 64 x 64 block) and the dispatch decide. It
-  was 74.4% on commit 375fdc6 and 69.0% on commit 0a36361. With 32 x 32
-  blocks the figure was 82.4% (``perf_cb32_lossless`` on commit 375fdc6).
-  On the 9/7 target tiles with sixteen budgeted layers MQ busy was 66.5%
-  with 64 x 64 blocks on commit 4e54045 and 71.5% with 32 x 32 blocks on
-  commit cc04a5e (next item).
+* MQ busy during block coding misses 75% on the target tiles. Each line
+  below was run alone from the list of ``make perf`` on this revision, whose
+  RTL is that of commit 33ee00a, and fails on the figure as a listed known
+  failure (section 1).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Run
+       - Pairs a sample
+       - Tile period (cycles a sample)
+       - Lane clocks holding a block
+       - MQ busy (target at least 75%)
+     * - ``perf_lossless``
+       - 10.87
+       - 0.839
+       - 78.4%
+       - 74.2%, missed
+     * - ``perf_cb32_lossless``
+       - 10.83
+       - 0.783
+       - 90.7%
+       - 84.6%
+     * - ``perf_lossy``
+       - 10.14
+       - 0.827
+       - 73.2%
+       - 69.3%, missed
+     * - ``perf_cb32``
+       - 10.11
+       - 1.548, missed
+       - 80.3%
+       - 74.8%, missed
+     * - ``perf_light_lossless``
+       - 8.39
+       - 0.821
+       - 63.7%
+       - 59.7%, missed
+     * - ``perf_light_lossy``
+       - 9.00
+       - 0.780
+       - 56.1%
+       - 53.1%, missed
+
+  The light lines are three back-to-back tiles at the light end of the
+  target workload (three components, 12 bits, RCT or ICT, five levels,
+  64 x 64 blocks, 100-clock reads on both ports), so the target is missed
+  most widely there. Lanes take a pair in 93% to 95% of the clocks in
+  which they hold a block in every run, and the loss is in the lane clocks that
+  hold no block, which the block fetch over port A (at least 1,024 beats
+  for a 64 x 64 block) and the dispatch decide and which do not shrink with
+  the pairs. The counters of a 9/7 line start when its first tile
+  completes, so they cover only the part of block coding that follows.
+  The figure for ``perf_lossless`` was 74.2% on commit 749e0ba, 74.1% on
+  the lane's own commit 3bfe6f4, the best of two attempts (the
+  stripe-change window load, then the four-bank coder with row memories
+  and the pass engine's step changes), 74.4% on commit 375fdc6 and 69.0%
+  on commit 0a36361.
 * The 9/7 target tiles with sixteen budgeted layers complete, match the
   model and keep every layer within its budget and at or above 97%
   (``make perf``, tiles 2 to 4). With 64 x 64 blocks ``perf_lossy`` meets
-  both targets on commit 749e0ba: a tile period of 156,907 clocks (0.798
-  cycles a sample), set by the front stage, with the rate stage at 140,789
-  clocks a tile, 0.897 of the period. With 32 x 32 blocks ``perf_cb32``
-  misses the 1.1 cycles a sample after three attempts (the look-ahead walk
-  and one-port banks, then the shorter sweep start and drain, then the
-  read-ahead of the marking walk). Its period is set by the rate stage, in
-  which bisection takes about 76% of the clocks (228,189 of 300,250 on tile
-  3 of the c207dbe run, against 250,752 of 322,742 on tile 3 of the 749e0ba
-  run and the same on commit 605fad6). The sweeps of commit c207dbe by cause
-  are given in the rate stage datasheet, section 6.1. MQ busy is
-  below 75% on both. The table gives each run.
+  the period on this revision: 162,598 clocks (0.827 cycles a sample),
+  with the rate stage at 140,286 clocks on its longest
+  measured tile, 0.714 of the tile period at one sample a clock (0.863 of
+  the measured period). With 32 x 32 blocks ``perf_cb32`` misses the 1.1
+  cycles a sample after three attempts (the look-ahead walk and one-port
+  banks, then the shorter sweep start and drain, then the read-ahead of
+  the marking walk). Its period is set by the rate stage, at 306,390
+  clocks on its longest measured tile, 1.558 of the period at one sample a
+  clock against 0.9, in which bisection takes about 76% of the clocks
+  (228,189 of 300,250 on tile 3 of the c207dbe run, against 250,752 of
+  322,742 on tile 3 of the 749e0ba run and the same on commit 605fad6). The
+  sweeps of commit c207dbe by cause are given in the rate stage datasheet,
+  section 6.1. ``perf_light_lossy`` runs at 0.780 cycles a sample with the
+  rate stage at 0.699 of the period at one sample a clock (0.897 of the
+  measured period). The table gives each run.
 
   .. list-table::
      :header-rows: 1
@@ -168,6 +242,24 @@ yet.
        - Rate stage a tile
        - Packet stage a tile
        - MQ busy
+     * - ``perf_lossy``, this revision
+       - 162,598
+       - 0.827
+       - 139,022
+       - 59,272
+       - 69.3%
+     * - ``perf_cb32``, this revision
+       - 304,257
+       - 1.548, missed
+       - 304,497
+       - 121,574
+       - 74.8%
+     * - ``perf_light_lossy`` (three tiles), this revision
+       - 153,283
+       - 0.780
+       - 137,228
+       - 56,390
+       - 53.1%
      * - ``perf_lossy``, 749e0ba
        - 156,907
        - 0.798
@@ -242,7 +334,11 @@ yet.
   cycles a sample, with its period set by the rate stage (bisection
   262,130 of 332,889 clocks on tile 3), and ``perf_worst_lossy`` misses
   75% MQ busy. Every budgeted layer of both 9/7 runs held its budget and
-  reached 97% of it. The table gives each run.
+  reached 97% of it. The rate stage of ``perf_worst_cb32`` took 1.70 of
+  the tile period at one sample a clock against 0.9, and that of
+  ``perf_worst_lossy`` 0.75. These lines were not run on this revision,
+  and their listed failures are taken from the figures below. The table
+  gives each run.
 
   .. list-table::
      :header-rows: 1
@@ -297,10 +393,10 @@ yet.
 * Back-to-back 64 x 64 three-component lossless tiles run at 1.562 cycles
   a sample (19,199 clocks a tile, ``perf_small`` on commit 749e0ba), with
   MQ busy at 42.5% and the packet stage at 2,418 clocks a tile, so the
-  front and coding stages set the period. The lossless target tiles run at
-  0.839 cycles a sample with 64 x 64 blocks (``perf_lossless``, 749e0ba)
-  and at 0.794 with 32 x 32 blocks (``perf_cb32_lossless`` on commit
-  2f81536, MQ busy 83.4%).
+  front and coding stages set the period. ``perf_small`` is reported only.
+  The lossless target tiles run at 0.839 cycles a sample with 64 x 64
+  blocks and at 0.783 with 32 x 32 blocks on this revision
+  (``perf_lossless`` and ``perf_cb32_lossless``, first item).
 * The lane synthesizes to 71,784 cells and 9,037 flops against a budget of
   60,000 cells (``make synth U=lane`` on commit 3bfe6f4), with +3.130 ns of
   setup slack at the slow corner. The pass engines (31,732 cells, their

@@ -878,6 +878,16 @@ tile completes. The tests are listed below.
      - As ``perf_lossless`` and ``perf_cb32_lossless`` with noise 540
    * - ``perf_worst_lossy``, ``perf_worst_cb32``
      - As ``perf_lossy`` and ``perf_cb32`` with noise 960
+   * - ``perf_light_lossless``, ``perf_light_lossy``
+     - As ``perf_lossless`` and ``perf_lossy`` with three tiles and the
+       light noise given by ``+perf_noise`` on their lines, at the low end
+       of the target tiles' pair counts
+   * - ``perf_small``, ``perf_small_lossy``
+     - Sixteen back-to-back 64 x 64 tiles as ``perf_lossless`` and
+       ``perf_lossy``
+   * - ``perf_big16``
+     - One 1,024 x 1,024 one-component tile as ``perf_lossy`` with 16x16
+       blocks, run to the end of the tile
    * - ``perf_big64``
      - One 1,024 x 1,024 three-component tile as ``perf_lossy``, run to
        the end of the tile
@@ -888,18 +898,64 @@ tile completes. The tests are listed below.
        cache
 
 Each prints one line of the form below. The tile period is ``PERF_CYCLES``
-over the samples of the last three tiles, and the MQ busy fraction is
-``PERF_MQ_ACTIVE`` over ``NUM_CODERS`` times ``PERF_CODING``.
+over the samples of the tiles after the first, and the MQ busy fraction is
+``PERF_MQ_ACTIVE`` over ``NUM_CODERS`` times ``PERF_CODING``. A run of one
+tile is measured from its start.
 
 .. code-block:: text
 
    PERF perf_lossy cycles_per_sample=1.052 mq_busy=0.812 pairs_per_sample=10.90 tiles=3 ...
 
-The worst-case tiles must average 11.5 to 12 context-decision pairs a
-sample, and a 256 x 256 tile without ROI at most 12, or the test fails
-after its figures are printed. The noise of the worst-case tiles was
+The rate stage of a tile is timed at port B, from its first pass-table read
+to its first packet-stage read, and the longest measured tile is judged.
+Each line is held to the targets of its tiles, given in the table below.
+The rate stage limit is 0.9 of the tile period at one sample a clock (0.9
+clocks a sample of the tile), so that the rate stage never sets the period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Tests
+     - Tile period, at most 1.1 cycles a sample
+     - MQ busy, at least 75% of block coding
+     - Rate stage, at most 0.9 of the period
+   * - ``perf_lossless``, ``perf_cb32_lossless``, ``perf_worst_lossless``,
+       ``perf_worst_cb32_lossless``, ``perf_light_lossless``
+     - Held
+     - Held
+     - Not held
+   * - ``perf_lossy``, ``perf_cb32``, ``perf_worst_lossy``,
+       ``perf_worst_cb32``, ``perf_light_lossy``
+     - Held
+     - Held
+     - Held
+   * - ``perf_big64``
+     - Not held
+     - Not held
+     - Held
+   * - ``perf_small``, ``perf_small_lossy``, ``perf_big16``, ``perf_roi``
+     - Not held
+     - Not held
+     - Not held
+
+A held figure is printed with its target on one line, as a ``PERF_TARGET``
+line when it is met and as an ``ERROR`` line when it is missed, for
+example:
+
+.. code-block:: text
+
+   PERF_TARGET perf_lossy: tile period 0.827 cycles a sample, target at most 1.100, met
+   ERROR perf_lossy: MQ busy 69.3%, target at least 75.0%, missed
+
+A missed target fails the test after every figure is printed. The lines
+whose figures are reported only print ``PERF_TARGET <test>: reported
+only``. The worst-case tiles must average 11.5 to 12 context-decision pairs
+a sample, a light tile less than 10, and a 256 x 256 tile without ROI at
+most 12, or the test fails. The noise of the worst-case and light tiles was
 chosen with ``+perf_pairs_only`` on seed 1, which gave the pairs a sample
-below.
+below. The light lines gave 8.24 and 8.63 at noise 36 and 48, and 8.86
+and 9.19 at noise 104 and 128.
 
 .. list-table::
    :header-rows: 1
@@ -913,6 +969,12 @@ below.
    * - ``perf_worst_cb32_lossless``
      - 540
      - 11.86
+   * - ``perf_light_lossless``
+     - 40
+     - 8.39
+   * - ``perf_light_lossy``
+     - 112
+     - 9.00
 
 The 9/7 cases gave 11.78 and 11.70 at noise 900 and 11.98 and 11.88 at
 noise 1,000 (64 x 64 and 32 x 32 blocks). Noise 960 lies between, and
@@ -936,6 +998,38 @@ environment, as the Makefile sets it, for the images that JJ2000 judges.
 
    make test T=top
    build/test/top/obj/sim +verilator+rand+reset+2 +test=constrained +seed=7
+
+A failing test counts as a known failure only when it is listed in
+``dv/known_failures.list`` and fails in the listed way. Each line of the
+list holds the test name, a regular expression in double quotes (Python
+syntax, searched in each line) and the reason. The failure is the listed
+one when the run ended by itself (no wall-clock time-out, no build failure
+and no signal), its log holds at least one failure line, and every failure
+line matches the expression. The failure lines are given in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Printed by
+     - Failure line
+   * - Top-level and unit testbenches
+     - A line holding ``ERROR`` or ``TEST FAILED``
+   * - ``model_ffmpeg`` testbench
+     - A line starting ``case N`` and a colon, except the passing line of
+       a case and its 97% line, whose text after the colon starts with a
+       byte count
+   * - Verilator
+     - A ``%Error`` or ``%Fatal`` line, from an assertion, ``$error`` or
+       ``$fatal``
+
+Two lines only repeat a failure printed before them and are not counted:
+the ``Verilog $stop`` line that Verilator adds after an ``$error`` or
+``$fatal``, and the ``$fatal`` with which a testbench ends after its
+``TEST FAILED`` line. A known failure is printed with every line it
+matched. Any other failure of a listed test is a failure, and a listed test
+that passes is reported as passing beside its entry.
 
 6. Status
 =========

@@ -1483,6 +1483,12 @@ class hd_tb_tests;
   localparam real NOISE_WORST_53 = 540.0;
   localparam real NOISE_WORST_97 = 960.0;
 
+  // Targets
+  localparam real TARGET_PERIOD  = 1.1;
+  localparam real TARGET_MQ_BUSY = 0.75;
+  localparam real TARGET_RATE    = 0.9;
+  localparam real LIGHT_PAIRS    = 10.0;
+
   longint stage_first[PERF_TILES_MAX][PERF_STAGES];
   longint stage_last [PERF_TILES_MAX][PERF_STAGES];
   int     slot_owner [3];
@@ -1623,14 +1629,25 @@ class hd_tb_tests;
              real'(pairs) / real'(samples));
   endtask
 
+  // One line a figure with its target, and a late error when it is missed,
+  // so that every figure of the run is printed
+  function void check_target(string name, string figure, string target, bit met);
+    string line = $sformatf("%s: %s, target %s", name, figure, target);
+    if (met) $display("PERF_TARGET %s, met", line);
+    else hd_tb_report::late_error({line, ", missed"});
+  endfunction
+
   // 12-bit tiles (three components with MCT and 256 x 256 unless given),
   // five levels, measured after the first tile. The 9/7 case uses ICT,
   // steps of one unit at the band's gain and sixteen budgeted layers spaced
   // by about 0.4 octaves. A run of one tile is measured on that tile, from
   // the start of the run. A worst-case tile must average 11.5 to 12 pairs a
-  // sample, and an ROI tile has one centred rectangle at the smallest shift.
+  // sample, a light tile less than ten (its noise comes from +perf_noise on
+  // its line), and an ROI tile has one centred rectangle at the smallest
+  // shift.
   task run_perf(string name, bit lossy, int block_log2, int tile_side = 256, int tile_count = 4,
-                int ncomp = 3, real image_noise = 256.0, bit worst = 0, bit roi = 0);
+                int ncomp = 3, real image_noise = 256.0, bit worst = 0, bit roi = 0,
+                bit light = 0);
     hd_tb_job jobs[$];
     hd_tb_entry entries[$];
     hd_tb_job base_job = lossless_job(name, ncomp, 12, 0, 5, block_log2, block_log2);
@@ -1645,7 +1662,12 @@ class hd_tb_tests;
     longint packet_sum = 0;
     longint samples;
     longint port_period;
+    longint rate_max = 0;
+    real period;
+    real mq_busy;
     int passes = 0;
+    bit target_tile = tile_side == 256 && ncomp == 3 && !roi && tile_count > 1;
+    bit rate_held = lossy && (target_tile || tile_side == 1024 && ncomp == 3);
 
     env.init();
     if (!env.max_cycles_given) env.max_cycles = 40_000_000;
@@ -1738,6 +1760,7 @@ class hd_tb_tests;
       if (t >= first_measured) begin
         rate_sum += rate;
         packet_sum += packet;
+        if (rate > rate_max) rate_max = rate;
       end
       $display(
           "PERF_TILE %s tile=%0d front=%0d..%0d coding=%0d..%0d rate=%0d..%0d packet=%0d..%0d rate_clocks=%0d (%0.3f a sample) packet_clocks=%0d (%0.3f a sample) packet_stage_free_at=%0d",
@@ -1748,15 +1771,32 @@ class hd_tb_tests;
     end
 
     pairs_per_sample = real'(pairs) / (real'(samples) * tile_count);
+    period = real'(cycles) / (real'(samples) * measured);
+    mq_busy = real'(mq_active) / (real'(coding) * env.limits.coders + 1e-9);
     port_period = (tile_count > 1) ?
         (stage_last[tile_count-1][STAGE_PACKET] - stage_last[0][STAGE_PACKET]) / (tile_count - 1) : 0;
     $display(
         "PERF %s cycles_per_sample=%0.3f tile_period=%0d mq_busy=%0.3f pairs_per_sample=%0.2f tiles=%0d coding_cycles=%0d lane_busy=%0d rate_clocks=%0d packet_clocks=%0d samples=%0d port_period=%0d noise=%0.0f last_tile_passes=%0d",
-        name, real'(cycles) / (real'(samples) * measured), cycles / measured,
-        real'(mq_active) / (real'(coding) * env.limits.coders + 1e-9), pairs_per_sample, tiles,
-        coding, lane_busy, rate_sum / measured, packet_sum / measured, samples, port_period, noise,
-        passes);
+        name, period, cycles / measured, mq_busy, pairs_per_sample, tiles, coding, lane_busy,
+        rate_sum / measured, packet_sum / measured, samples, port_period, noise, passes);
     $fflush();
+
+    // Targets of the line. The rate stage is held to 0.9 of the tile period
+    // at one sample a clock, on its longest measured tile.
+    if (target_tile) begin
+      check_target(name, $sformatf("tile period %0.3f cycles a sample", period),
+                   $sformatf("at most %0.3f", TARGET_PERIOD), period <= TARGET_PERIOD);
+      check_target(name, $sformatf("MQ busy %0.1f%%", 100.0 * mq_busy),
+                   $sformatf("at least %0.1f%%", 100.0 * TARGET_MQ_BUSY),
+                   mq_busy >= TARGET_MQ_BUSY);
+    end
+    if (rate_held)
+      check_target(name, $sformatf("rate stage %0d clocks, %0.3f of the tile period", rate_max,
+                                   real'(rate_max) / real'(samples)),
+                   $sformatf("at most %0.3f", TARGET_RATE),
+                   real'(rate_max) <= TARGET_RATE * real'(samples));
+    if (!target_tile && !rate_held)
+      $display("PERF_TARGET %s: reported only", name);
 
     // The target figures hold only on tiles of at most twelve pairs a sample
     if (tile_side == 256 && !roi && pairs_per_sample > 12.0)
@@ -1770,6 +1810,13 @@ class hd_tb_tests;
                                "%s: %0.2f pairs a sample, below the 11.5 of a worst-case tile",
                                name,
                                pairs_per_sample
+                               ));
+    if (light && pairs_per_sample >= LIGHT_PAIRS)
+      hd_tb_report::late_error($sformatf(
+                               "%s: %0.2f pairs a sample, not below the %0.0f of a light tile",
+                               name,
+                               pairs_per_sample,
+                               LIGHT_PAIRS
                                ));
     if (roi && passes <= 8192)
       hd_tb_report::late_error($sformatf("%s: %0d passes, within the pass cache", name, passes));
@@ -1818,6 +1865,8 @@ class hd_tb_tests;
       "perf_worst_cb32_lossless":
       run_perf("perf_worst_cb32_lossless", 0, 5, 256, 4, 3, NOISE_WORST_53, 1);
       "perf_worst_cb32":   run_perf("perf_worst_cb32", 1, 5, 256, 4, 3, NOISE_WORST_97, 1);
+      "perf_light_lossless": run_perf("perf_light_lossless", 0, 6, 256, 3, 3, 256.0, 0, 0, 1);
+      "perf_light_lossy":  run_perf("perf_light_lossy", 1, 6, 256, 3, 3, 256.0, 0, 0, 1);
       "model_ffmpeg":      test_model_ffmpeg();
       "model_decoders":    test_model_decoders();
       "constrained":       test_constrained();
