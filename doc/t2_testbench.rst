@@ -305,7 +305,9 @@ checks that the model's tile bounds equal its own. Values 1 to 6 are one
 =========
 
 Every check stops the test at its first failure with a ``TEST FAILED``
-line. The checks are listed below.
+line, except the two clock bounds (sweep clocks and rate stage clocks). A
+missed bound prints an ``ERROR`` line and fails the test at its end, so the
+model comparisons after it still run. The checks are listed below.
 
 .. list-table::
    :header-rows: 1
