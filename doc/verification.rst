@@ -528,6 +528,10 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - CI
      -
+   * - ``validate_fields``, ``irq_clock``, ``rate_read_bound``
+     - 16 coders
+     - CI
+     -
    * - ``small_constrained_s1``, ``small_r4_odd_offsets``,
        ``small_multi_tile``
      - 4 coders
@@ -656,6 +660,76 @@ through the top-level testbench and the reference model.
    * - ``smoke_block64``
      - 64x64 blocks
      - ``random_s4``, ``model_ffmpeg_s2``
+
+3.2 Validation, interrupt and rate-stage clocks
+-----------------------------------------------
+
+The tests of ``hd_tb_tests_ctrl.svh`` time the encoder at its pins, sampled
+on the clock edges. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``validate_fields``
+     - Descriptors with 0, 5, 6 and 7 components, and at least one for every
+       other rule of the refusal table of the encoder specification, section
+       13: precision 0, 17 and 31, levels from LEVELS_MAX + 1 to 7,
+       code-block exponents 0, 1, CB_MAX_LOG2 + 1 and 15, no guard bit, four
+       geometry faults, a tile wider than 1,024, MCT on one component and on
+       unequal precisions, zero precinct exponents at the first and the top
+       resolution, too many blocks and nodes, both plane limits, both shift
+       limits, a small slot, PCRL with tile-part split, a SIZ change, a tile
+       without main header, three layer faults and a step exponent above
+       B + 16. Three more break two rules each. Every descriptor must get
+       its ``REFUSED`` entry with the reason of the first broken rule,
+       ``DONE`` and ``ERROR``, and no AXI transaction, within its bound.
+       Then refusals of the component and level counts are queued between
+       two legal tiles, and a legal three-component tile is run last
+   * - ``irq_clock``
+     - A descriptor without components with ``IRQ_ENABLE`` set to ``DONE``,
+       four times from reset. ``irq`` must rise one clock after the clock
+       in which ``IRQ_STATUS.DONE`` is set, which must be the clock of the
+       entry. It must fall one clock after the access clock of an
+       ``IRQ_STATUS`` clear, and in another run of an ``IRQ_ENABLE`` write
+       of zero, and rise one clock after the write that enables the pending
+       cause again
+   * - ``rate_read_bound``
+     - One 32 x 32 tile of one 16-bit unsigned component (5/3, no levels,
+       4 x 4 blocks, guard 3, ROI shift 19 over the upper half, full-scale
+       noise, one layer without a budget), with port B answering every read
+       100 clocks after its address with one beat a clock. The clocks from
+       the tile's first port B read with ID 0 to its first read with ID 1
+       must not exceed C of the encoder specification, section 10.6, which
+       the test computes from the model's pass counts and precincts with
+       L = 100 and prints with its terms
+
+The specification gives no validation time, so ``validate_fields`` uses
+bounds of its own, counted from the access clock of the ``SUBMIT`` to the
+setup clock of the first ``STAT_INFO`` read that sees the entry. A field rule
+(``COMPONENTS`` to ``PRECINCT``) is decided from the descriptor and its tile
+bounds alone, so its entry must come within 2,000 clocks, which holds the
+descriptor load but no walk over the bands. The other rules can need the
+band walk and node count of a tile of up to BLOCKS_MAX blocks and get 30,000
+clocks. Two field faults are placed on the tiles of the ``BLOCKS`` and
+``NODES`` cases, so that an entry which waits for those steps is found. A
+descriptor that gets no entry within its bound is reported, the encoder is
+reset, and the next case goes on. The rule that xcb + ycb be at most 12
+cannot be broken in a build with CB_MAX_LOG2 of 6 or less, so its case runs
+only in a larger build.
+
+An entry written in clock E is seen by a read whose setup clock comes after
+E. Back-to-back reads are two clocks apart, so ``irq_clock`` reads
+``IRQ_STATUS`` in two runs and ``STATE`` in two more, one run of each with
+the reads one clock later, which leaves one clock for each. The runs repeat
+the same stimulus from reset, and the test fails when they disagree.
+
+The interval of ``rate_read_bound`` ends at the packet stage's first read,
+so it also holds the hand-over to the packet stage and is never shorter than
+the rate stage itself. The memory model must answer the first pass-table
+read exactly 100 clocks after its address and no read sooner.
 
 4. Cover Points
 ===============

@@ -285,7 +285,7 @@ class hd_tb_job;
         layers,
         prog
     );
-    for (int c = 0; c < ncomp; c++)
+    for (int c = 0; c < ncomp && c < 4; c++)
     text = {
       text,
       $sformatf(

@@ -20,5 +20,6 @@ package hd_tb_pkg;
   `include "hd_tb_env.svh"
   `include "hd_tb_tests.svh"
   `include "hd_tb_tests_err.svh"
+  `include "hd_tb_tests_ctrl.svh"
 
 endpackage

@@ -3,6 +3,8 @@
 // Directed and random top-level tests
 // =============================================================================
 
+typedef class hd_tb_tests_ctrl;
+
 class hd_tb_tests;
   hd_tb_env env;
   int       seed;
@@ -1835,6 +1837,7 @@ class hd_tb_tests;
       "cover_directed":    test_cover_directed();
       "cover_jobs":        test_cover_jobs();
       "corner_output_ready": test_corner_output_hold(1);
+      "validate_fields", "irq_clock", "rate_read_bound": hd_tb_tests_ctrl::dispatch(env, seed, name);
       default:             run_extra(name);
     endcase
     env.wait_cycles(20);

@@ -1120,7 +1120,9 @@ class hd_tb_tests_err extends hd_tb_tests;
     if (env.a_slave.read_bursts + env.b_slave.read_bursts != reads ||
         env.a_slave.write_bursts + env.b_slave.write_bursts != writes)
       hd_tb_report::error($sformatf("refuse 0x%02h: AXI traffic from a refused job", reason));
+    // irq follows the cleared cause one clock after the write
     env.regs.write(REG_IRQ_STATUS, irq_mask(1, 1, 0));
+    env.wait_cycles(2);
     if (env.apb_vif.irq !== 1'b0) hd_tb_report::error($sformatf("refuse 0x%02h: IRQ high after the clear", reason));
   endtask
 
