@@ -841,8 +841,9 @@ aborts, ``err_area``, the ``err_race`` rows and runs with random DRAM
 timing are in ``dv/top/regress.list``, because each takes 20 s to a few
 minutes.
 
-The clock of a status write is taken as the clock before the ``DONE``
-interrupt rises, because the interrupt is high while a cause is pending.
+The clock of a status write is taken from the ``DONE`` interrupt. Because
+``irq`` follows the registered cause bits one clock later, the first edge
+that samples it high is the second edge after the write.
 The runs of ``err_race`` repeat the same stimulus from reset with the DRAM
 answering in issue order, so each status write falls in the same clock.
 The first clock of every reset after the first is checked by

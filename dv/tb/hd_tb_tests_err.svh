@@ -1452,9 +1452,10 @@ class hd_tb_tests_err extends hd_tb_tests;
   endtask
 
   // Clock in which the first status entry after start was written, taken
-  // from the DONE interrupt that it raises in the next clock
+  // from the DONE interrupt. irq changes one clock after the cause bit, so
+  // it is first sampled high two edges after the entry.
   function longint entry_clock(longint start);
-    foreach (observer.irq_rises[i]) if (observer.irq_rises[i] > start) return observer.irq_rises[i] - 1;
+    foreach (observer.irq_rises[i]) if (observer.irq_rises[i] > start) return observer.irq_rises[i] - 2;
     return -1;
   endfunction
 
