@@ -1487,7 +1487,7 @@ class hd_tb_tests_err extends hd_tb_tests;
     race_start(jobs, queued);
     start = observer.release_cycle;
     while (entry_clock(start) < 0 || (row == "pop_old" && observer.irq_rises.size() > 0 &&
-           entry_clock(entry_clock(start) + 1) < 0)) begin
+           entry_clock(entry_clock(start) + 2) < 0)) begin
       env.wait_cycles(1);
       env.last_progress = env.cycle;
       if (env.cycle - start > 200_000) begin
@@ -1496,7 +1496,7 @@ class hd_tb_tests_err extends hd_tb_tests;
       end
     end
     calibrated = entry_clock(start) - start;
-    if (row == "pop_old") calibrated = entry_clock(entry_clock(start) + 1) - start;
+    if (row == "pop_old") calibrated = entry_clock(entry_clock(start) + 2) - start;
     hd_tb_report::info($sformatf("race %s: status entry written %0d clocks after reset", row, calibrated));
 
     for (int offset = -span; offset <= span; offset++) begin
@@ -1520,7 +1520,7 @@ class hd_tb_tests_err extends hd_tb_tests;
       env.wait_cycles(40);
       access = observer.accesses[$];
       written = entry_clock(start);
-      if (row == "pop_old") written = entry_clock(written + 1);
+      if (row == "pop_old") written = entry_clock(written + 2);
       if (row == "abort") written = start + calibrated;
       clock = (row == "read") ? access.setup : (row == "submit") ? access.setup + 1 : access.done;
       if (written < 0) begin
