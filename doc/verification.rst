@@ -690,8 +690,8 @@ on the clock edges. They are listed below.
        two legal tiles, and a legal three-component tile is run last
    * - ``irq_clock``
      - A descriptor without components with ``IRQ_ENABLE`` set to ``DONE``,
-       four times from reset. ``irq`` must rise one clock after the clock
-       in which ``IRQ_STATUS.DONE`` is set, which must be the clock of the
+       six times from reset. ``irq`` must rise one clock after the clock in
+       which ``IRQ_STATUS.DONE`` is set, which must be the clock of the
        entry. It must fall one clock after the access clock of an
        ``IRQ_STATUS`` clear, and in another run of an ``IRQ_ENABLE`` write
        of zero, and rise one clock after the write that enables the pending
@@ -724,7 +724,8 @@ An entry written in clock E is seen by a read whose setup clock comes after
 E. Back-to-back reads are two clocks apart, so ``irq_clock`` reads
 ``IRQ_STATUS`` in two runs and ``STATE`` in two more, one run of each with
 the reads one clock later, which leaves one clock for each. The runs repeat
-the same stimulus from reset, and the test fails when they disagree.
+the same stimulus from reset, and the test fails when they disagree. The
+clearing writes come in the last two runs.
 
 The interval of ``rate_read_bound`` ends at the packet stage's first read,
 so it also holds the hand-over to the packet stage and is never shorter than
