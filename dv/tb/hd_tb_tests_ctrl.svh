@@ -11,7 +11,7 @@ class hd_tb_tests_ctrl extends hd_tb_tests_err;
 
   // The specification gives no validation time. A field rule (codes 0x01 to
   // 0x09) is decided from the descriptor and its tile bounds alone, so its
-  // entry must not wait for a band walk; the other rules may need one over
+  // entry must not wait for a band walk. The other rules may need one over
   // up to BLOCKS_MAX blocks.
   localparam int FieldClocks   = 2_000;
   localparam int WalkClocks    = 30_000;
@@ -582,8 +582,8 @@ class hd_tb_tests_ctrl extends hd_tb_tests_err;
     env.scoreboard.complete(status);
   endtask
 
-  // irq must change exactly one clock after the access clock of a write,
-  // that is, it is first sampled with its new value two edges later.
+  // irq must change one clock after the access clock of a write, so it is
+  // first sampled with its new value two edges later.
   task write_and_check(hd_tb_reg_e name, bit [31:0] value, bit level, string what);
     hd_tb_apb_event access;
     longint         change;
