@@ -1120,7 +1120,9 @@ class hd_tb_tests_err extends hd_tb_tests;
     if (env.a_slave.read_bursts + env.b_slave.read_bursts != reads ||
         env.a_slave.write_bursts + env.b_slave.write_bursts != writes)
       hd_tb_report::error($sformatf("refuse 0x%02h: AXI traffic from a refused job", reason));
+    // irq follows the cleared cause one clock after the write
     env.regs.write(REG_IRQ_STATUS, irq_mask(1, 1, 0));
+    env.wait_cycles(2);
     if (env.apb_vif.irq !== 1'b0) hd_tb_report::error($sformatf("refuse 0x%02h: IRQ high after the clear", reason));
   endtask
 
@@ -1450,9 +1452,10 @@ class hd_tb_tests_err extends hd_tb_tests;
   endtask
 
   // Clock in which the first status entry after start was written, taken
-  // from the DONE interrupt that it raises in the next clock
+  // from the DONE interrupt. irq changes one clock after the cause bit, so
+  // it is first sampled high two edges after the entry.
   function longint entry_clock(longint start);
-    foreach (observer.irq_rises[i]) if (observer.irq_rises[i] > start) return observer.irq_rises[i] - 1;
+    foreach (observer.irq_rises[i]) if (observer.irq_rises[i] > start) return observer.irq_rises[i] - 2;
     return -1;
   endfunction
 
@@ -1484,7 +1487,7 @@ class hd_tb_tests_err extends hd_tb_tests;
     race_start(jobs, queued);
     start = observer.release_cycle;
     while (entry_clock(start) < 0 || (row == "pop_old" && observer.irq_rises.size() > 0 &&
-           entry_clock(entry_clock(start) + 1) < 0)) begin
+           entry_clock(entry_clock(start) + 2) < 0)) begin
       env.wait_cycles(1);
       env.last_progress = env.cycle;
       if (env.cycle - start > 200_000) begin
@@ -1493,7 +1496,7 @@ class hd_tb_tests_err extends hd_tb_tests;
       end
     end
     calibrated = entry_clock(start) - start;
-    if (row == "pop_old") calibrated = entry_clock(entry_clock(start) + 1) - start;
+    if (row == "pop_old") calibrated = entry_clock(entry_clock(start) + 2) - start;
     hd_tb_report::info($sformatf("race %s: status entry written %0d clocks after reset", row, calibrated));
 
     for (int offset = -span; offset <= span; offset++) begin
@@ -1517,7 +1520,7 @@ class hd_tb_tests_err extends hd_tb_tests;
       env.wait_cycles(40);
       access = observer.accesses[$];
       written = entry_clock(start);
-      if (row == "pop_old") written = entry_clock(written + 1);
+      if (row == "pop_old") written = entry_clock(written + 2);
       if (row == "abort") written = start + calibrated;
       clock = (row == "read") ? access.setup : (row == "submit") ? access.setup + 1 : access.done;
       if (written < 0) begin
