@@ -358,10 +358,14 @@ test T=<folder or test>``.
        Three reads met an arriving entry in ``ctrl_read_race_s13``. In
        ``ctrl_overlap_s14`` the second verdict was ready 684 clocks after
        the first offer opened, while it was held.
-   * - Top-level error, abort and reset tests
-     - Not run (``error_response_s1``, ``abort_s1``, ``reset_mid_s1``,
-       ``reset_first_cycle``, ``refuse``, ``queue_full``, ``status_full``,
-       ``regs`` and the smoke tests)
+   * - Top-level ``regs``, ``refuse``, ``queue_full``, ``status_full``,
+       ``abort_s1``, ``error_response_s1``, ``reset_first_cycle``,
+       ``reset_mid_s1`` and every ``err_*`` test
+     - All pass but ``err_refuse_all``, which fails with "refuse 0x01: IRQ
+       high after the clear". It samples ``irq`` at the access edge of the
+       clearing ``IRQ_STATUS`` write, and ``irq`` falls one clock later, as
+       the interface datasheet, section 10, requires. The smoke tests were
+       not run.
 
 The eight mutants of ``hd_ctrl`` in the mutant table were run with
 ``scripts/mutants.py run --only`` on this revision. Six are killed, M31 is
