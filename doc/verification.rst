@@ -383,30 +383,50 @@ sample by sample, and the 9/7 accuracy is taken over their samples only.
 A budgeted layer whose lossless size exceeds its budget must reach 97% of
 it, unless ``BUDGET_IMPOSSIBLE`` is set. Below that, the layer passes only
 in one of the cases of the fill table of the encoder specification, which
-the model recomputes after the fill steps of the layer, as follows.
+the model recomputes after the fill steps of the layer. The tests are made
+in the order 1, 7, 5, 6, and then 2, 3 or 4, as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 8 27 65
 
-   * - Case
+   * - Row
+     - Case
      - Test on the model's data
-   * - A later budget leaves too little room
+   * - 1
+     - A later budget leaves too little room
      - The effective budget B'_l is below 97% of the layer's budget
-   * - Header bits of one more contribution
+   * - 2
+     - Header bits of one more contribution
      - Every block with a pass left is given its smallest step alone, one
        byte of its next pass (the first byte count that does not end on
        0xFF), and the exact total then exceeds B'_l for every block
-   * - Terminated passes before the last layer
+   * - 3
+     - Terminated passes before the last layer
      - As above, where the smallest step of at least one block is the whole
        next pass, because that pass ends a codeword segment in a block with
        terminate-all or bypass
+   * - 4
+     - Sixteen whole-pass trials
+     - Some block's smallest step fits, fill step 2 found no cut block, and
+       its walk made all sixteen trials
+   * - 5
+     - Cut count inside the rest of an earlier cut pass
+     - A count of fill step 2 would end inside the rest of a pass that an
+       earlier layer cut
+   * - 6
+     - The cut block's own header growth
+     - The count of the cut block fell to zero or below
+   * - 7
+     - The cut count of step 2
+     - Fill step 2 made a trial at a cut count (trials 2 to 4)
 
-A layer below 97% is reported as a fault, with its numbers, when any
-block's smallest step still fits within B'_l, or when a block is held back
+A layer below 97% is reported as a fault, with its numbers, when a block's
+smallest step still fits and no row holds, or when a block is held back
 only by its last pass in a layer before the last. The second is the case of
 section 6.1, which the fill table does not list. The run's summary counts
-the excused layers and gives the lowest fill among them.
+the excused layers and gives the lowest fill among them. The fill tests of
+section 3.2 hold the 97% rule of the requirements itself.
 
 3. Test List
 ============
@@ -533,6 +553,11 @@ unit lists all run in CI. Tests marked (KF) are in
      - 4 coders
      - CI
      -
+   * - ``fill_one_layer_11x5`` (KF), ``fill_one_layer_8x8`` (KF),
+       ``fill_one_layer_11x24`` (KF), ``fill_sweep_s1``
+     - 16 coders
+     - CI
+     -
    * - ``r4_odd_offsets_s1``
      - 16 coders
      - Regression
@@ -581,6 +606,11 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - Regression
      - Other clients, stages and DRAM timings of the CI error tests
+   * - ``fill_sweep_s1_400``, ``fill_sweep_s2_400``
+     - 16 coders
+     - Regression
+     - ``fill_sweep_s1``, whose 40 tiles are the first of
+       ``fill_sweep_s1_400``
    * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
      - 4 coders
      - Regression
@@ -656,6 +686,83 @@ through the top-level testbench and the reference model.
    * - ``smoke_block64``
      - 64x64 blocks
      - ``random_s4``, ``model_ffmpeg_s2``
+
+3.2 Fill tests
+--------------
+
+The fill tests hold budgeted layers to the 97% rule of the requirements and
+measure how often each case of the fill table of the encoder specification
+(section 10.1) leaves a layer below it. They run in the top-level testbench
+(``hd_tb_tests_fill.svh``).
+
+``fill_one_layer`` codes one tile of two components and one layer, so every
+pass can be cut. ``+shape`` fixes the tile size, the ROI shift and style of
+each component, the budget and the lossless size, and ``+index`` draws the
+other values: precision, signedness, transform and steps, levels, code
+blocks, guard bits (set so that the shift is the component's largest Mb),
+precincts, progression, SOP, EPH, tile-part split, origin, ROI rectangles
+and image. A tile whose lossless size differs from the shape's is an error.
+The tile then goes through the encoder and is checked against the model as
+in every top-level test. Each layer above its budget prints a ``FILL`` line
+with its bytes, budget, percentage and the row of the fill table that holds
+for it, and a layer below 97% is an error whatever its row. With
+``+search=N`` the model alone lists the indices from ``+index`` on whose tile
+has the shape's lossless size, with its fill and row, and no tile goes
+through the encoder. The CI lines use the shapes and indices below. Each
+budget lies far above the tile's empty total, and no component has bypass
+or terminate-all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Shape, index
+     - Tile
+     - ROI shifts
+     - Styles
+     - Budget
+     - Lossless
+   * - ``fill_one_layer_11x5``
+     - 0, 200633
+     - 11 x 5, 5-bit 9/7
+     - 11, 14
+     - 0x00, 0x2A
+     - 90
+     - 156
+   * - ``fill_one_layer_8x8``
+     - 1, 7628
+     - 8 x 8, 12 and 15-bit 5/3
+     - 14, 21
+     - 0x1A, 0x2A
+     - 422
+     - 443
+   * - ``fill_one_layer_11x24``
+     - 2, 400
+     - 11 x 24, 14-bit 9/7
+     - None
+     - 0x0A, 0x00
+     - 68
+     - 82
+
+``fill_sweep`` draws ``+tiles`` tiles (40 unless given) from ``+first`` on.
+Tile i draws from its own generator, seeded from the test seed and i, so
+``+first=i +tiles=1`` repeats one tile of a longer run. A tile has one or two
+components of 1 to 16 bits and 1 x 1 to 32 x 32 samples, 0 to 3 levels,
+code blocks of 4 to 32 samples a side, a random style (none in one component
+of four), 5/3 or 9/7, ROI in about a third of the tiles, any progression,
+SOP, EPH and tile-part split, and one layer or two to six. The budgets lie
+between 30% and 95% of the tile's lossless size and do not decrease, and in
+one multi-layer tile of four the last layer is left open. The model alone
+codes every tile, and every layer above its budget is put in a row of the
+fill table whether or not it reaches 97% (``classify_every`` of the model's
+tile), so a row counts the layers in which its test of section 2.2 holds.
+The test prints a line a tile and a ``FILL_ROW`` line a row with its layers,
+those below 97%, and the lowest fill with its seed, tile and layer. A layer
+below 97% in no row of the table is an error, as in the scoreboard. Then
+the lowest tile of each row, and after them the lowest tiles of all, go
+through the encoder until ``+rtl`` tiles (one unless given) have run, each
+of at most ``+rtl_bytes`` lossless bytes (3,000 unless given), and each is
+checked against the model.
 
 4. Cover Points
 ===============

@@ -13,6 +13,7 @@ class hd_model;
   int                   cb_max_log2;
   int unsigned          slot_size;
   bit                   keep_symbols;
+  bit                   classify_every;
 
   hd_model_mem          mem;
   hd_model_coder        coder;
@@ -50,6 +51,7 @@ class hd_model;
     cb_max_log2 = cb_max_log2_in;
     slot_size = 0;
     keep_symbols = 0;
+    classify_every = 0;
     main_valid = 0;
     coder = new();
   endfunction
@@ -70,6 +72,7 @@ class hd_model;
     byte_count = 0;
     tile = new(job, mem, coder);
     tile.keep_symbols = keep_symbols;
+    tile.classify_every = classify_every;
 
     reason = refusal();
     if (reason != REF_NONE) begin

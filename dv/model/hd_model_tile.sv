@@ -105,6 +105,7 @@ class hd_model_tile;
   longint unsigned   empty_total       [LAYERS_MAX];
   fill_case_e        fill_case         [LAYERS_MAX];
   string             fill_note         [LAYERS_MAX];
+  fill_case_e        fill_row          [LAYERS_MAX];
   int                thresholds        [LAYERS_MAX];
   hd_model_packet    packets           [         $];
   hd_model_packet    packet_pool       [         $];
@@ -120,6 +121,10 @@ class hd_model_tile;
 
   // Set to check every fill step 1 bound against an exact dry run
   bit                check_bounds;
+
+  // Set to put every layer above its budget in a case of the fill table,
+  // those at or above 97% too (fill_row), at the cost of a dry run a block
+  bit                classify_every;
 
   // ---------------------------------------------------------------------------
   // Rate allocation state and counts
@@ -160,6 +165,7 @@ class hd_model_tile;
     keep_symbols = 0;
     fill_steps = 1;
     check_bounds = 0;
+    classify_every = 0;
     header_bits = new();
   endfunction
 
@@ -658,6 +664,7 @@ class hd_model_tile;
       layer_impossible[l] = 0;
       fill_case[l]        = FILL_REACHED;
       fill_note[l]        = "";
+      fill_row[l]         = FILL_REACHED;
       fill1_moves[l]      = 0;
       fill1_rounds[l]     = 0;
       fill1_fallback[l]   = 0;
@@ -746,6 +753,9 @@ class hd_model_tile;
       foreach (blocks[k]) records_made[l] += moved[k];
       records += records_made[l];
       classify_fill(l, effective, l == job.layers - 1);
+      fill_row[l] = fill_case[l];
+      if (fill_case[l] != FILL_REACHED && tile_total(l) * 100 >= job.budget[l] * 97)
+        fill_case[l] = FILL_REACHED;
     end
   endfunction
 
@@ -1077,13 +1087,13 @@ class hd_model_tile;
   endfunction
 
   // A layer below 97% of its budget, with a larger lossless size, is put in
-  // a case of the fill table. Unless a later budget leaves too little room
-  // or step 2 made its cut trial, every block with a pass left gets its
-  // smallest step on its own (one byte more where its next pass may be cut,
-  // otherwise the whole pass). When none fits, the header bits or the
-  // segment ends are the cause; when one fits, only a step 2 without a cut
-  // block is a case of the table. The state of the layer is restored
-  // afterwards.
+  // a case of the fill table, and with classify_every a layer at or above
+  // 97% as well. Unless a later budget leaves too little room or step 2
+  // made its cut trial, every block with a pass left gets its smallest step
+  // on its own (one byte more where its next pass may be cut, otherwise the
+  // whole pass). When none fits, the header bits or the segment ends are
+  // the cause; when one fits, only a step 2 without a cut block is a case of
+  // the table. The state of the layer is restored afterwards.
   function void classify_fill(int l, longint unsigned effective, bit last_layer);
     longint unsigned budget;
     longint unsigned total;
@@ -1099,7 +1109,8 @@ class hd_model_tile;
 
     budget = job.budget[l];
     total  = tile_total(l);
-    if (budget == 0 || lossless_bytes[l] <= budget || total * 100 >= budget * 97) return;
+    if (budget == 0 || lossless_bytes[l] <= budget) return;
+    if (total * 100 >= budget * 97 && !classify_every) return;
     if (effective * 100 < budget * 97) begin
       fill_case[l] = FILL_LATER_BUDGET;
       fill_note[l] = $sformatf("effective budget %0d of %0d", effective, budget);

@@ -21,6 +21,8 @@ class hd_tb_expect;
   longint              effective_budget[$];
   hd_model_pkg::fill_case_e fill_case[$];
   string               fill_note[$];
+  hd_model_pkg::fill_case_e fill_row[$];
+  bit                  layer_impossible[$];
   hd_tb_job_facts      facts;
 
   // tile size for the status watchdog
@@ -56,6 +58,7 @@ class hd_tb_ref;
   int unsigned               work_base;
   int unsigned               slot_size;
   bit                        count_pairs;
+  bit                        classify_every;
 
   function new(hd_tb_limits limits);
     this.limits = limits;
@@ -176,6 +179,7 @@ class hd_tb_ref;
     drops_before   = hd_model_pkg::hd_model_mq::final_ff_drops;
     breaks_before  = hd_model_pkg::hd_model_coder::run_breaks;
     model.keep_symbols = count_pairs;
+    model.classify_every = classify_every;
     model.run_job(desc);
     expected.facts = job_facts(job, carries_before, drops_before, breaks_before);
     if (count_pairs && model.tile != null)
@@ -198,6 +202,8 @@ class hd_tb_ref;
         expected.effective_budget.push_back(model.tile.effective_budget[l]);
         expected.fill_case.push_back(model.tile.fill_case[l]);
         expected.fill_note.push_back(model.tile.fill_note[l]);
+        expected.fill_row.push_back(model.tile.fill_row[l]);
+        expected.layer_impossible.push_back(model.tile.layer_impossible[l]);
       end
     end
     expected.valid  = 1;

@@ -1835,6 +1835,10 @@ class hd_tb_tests;
       "cover_directed":    test_cover_directed();
       "cover_jobs":        test_cover_jobs();
       "corner_output_ready": test_corner_output_hold(1);
+      "fill_sweep", "fill_one_layer": begin
+        hd_tb_fill_tests fill = new(env, seed);
+        fill.run(name);
+      end
       default:             run_extra(name);
     endcase
     env.wait_cycles(20);
