@@ -337,16 +337,65 @@ yet.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.
-* The 97% rule cannot be met in three cases that the encoder specification
-  lists in its rate allocation section: a later budget too close, a budget
-  a few bytes above the empty total, and terminate-all or terminated bypass
-  passes before the last layer. In model-only runs, 7 of 200 layers fell
-  short, all of the third kind (for example 2,043 of 2,812 bytes, 72.6%).
-  In one intermediate run of ``t2_budget_prog_s31`` a layer reached 1,513 of
-  2,191 bytes (69%) with a lossless size of 12,248 and none of those cases
-  apparent. The RTL matched the model, and the run could not be repeated
-  after a latency change altered the stimulus, so the model was not
-  examined.
+* The 97% rule of the requirements is not met in four cases of the fill
+  table of the encoder specification (section 10.1), nor in one case that
+  the table does not hold. ``fill_sweep_s1_400`` and ``fill_sweep_s2_400``
+  of ``make regress`` (commit f50e6ec, run from the built binary with the
+  arguments of their lines) coded 800 random tiles of one or two components
+  on the model, with budgets from 30% to 95% of the lossless size. Of 1,584
+  budgeted layers whose lossless size was larger than the budget, 356 ended
+  below 97%. In each run the lowest tiles of four rows, each of at most
+  3,000 lossless bytes, went through the encoder and matched the model
+  byte for byte. The table gives, for each row, the layers in which its
+  case held and those below 97%.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Case
+       - Layers
+       - Below 97%
+       - Lowest fill
+     * - B'_l below 97% of the layer's budget
+       - 137
+       - 137
+       - 57.8% (59 of 102 bytes, seed 2 tile 338)
+     * - Budget within a few bytes of the empty total
+       - 175
+       - 1
+       - 95.2% (40 of 42 bytes, seed 1 tile 120)
+     * - Terminated passes before the last layer
+       - 242
+       - 3
+       - 95.5% (234 of 245 bytes, seed 2 tile 134)
+     * - Sixteen whole-pass trials do not close the gap
+       - 374
+       - 204
+       - 13.1% (157 of 1,195 bytes, seed 1 tile 110)
+     * - The cut block's own header growth takes the gap
+       - 162
+       - 8
+       - 84.2% (16 of 19 bytes, seed 2 tile 165)
+     * - Not in the table: a block's smallest step still fits
+       - 209
+       - 3
+       - 88.1% (37 of 42 bytes, seed 1 tile 137)
+
+  The cases of a cut count inside the rest of an earlier cut pass (13
+  layers) and of the cut count of step 2 (241 layers) left no layer below
+  97%, and so did the case of a block's last pass before the last layer
+  (31 layers), which the table does not hold either. The one-layer tests
+  ``fill_one_layer_11x5``, ``fill_one_layer_8x8`` and
+  ``fill_one_layer_11x24`` (``make test``, section 1) have budgets far
+  above the empty total and reach 81 of 90 bytes (90.0%), 301 of 422
+  (71.3%) and 60 of 68 (88.2%), each after sixteen whole-pass trials. The
+  case outside the table fails ``fill_sweep_s1_400``. In layers 0 to 2 of
+  its tile 137, one byte of the first pass of block 4 would fit, but fill
+  step 2 found no cut block, tried no cut count and ended its walk after
+  14 trials. In one intermediate run of ``t2_budget_prog_s31`` a layer
+  reached 1,513 of 2,191 bytes (69%) with a lossless size of 12,248. The
+  run could not be repeated after a latency change altered the stimulus,
+  so its case was not found.
 * The 9/7 coefficient words carry 13 fraction bits, with Q29 lifting and
   scaling constants, Q24 ICT constants and the reciprocal floor(2^36 /
   (2048 + mu)) (encoder specification, sections 2 to 4), chosen on the 40

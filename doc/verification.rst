@@ -1583,6 +1583,45 @@ few such indices move the PSNR by tenths of a dB. The one LL index that
 differs (Cb) accounts for 0.13 dB of component 1's difference. Component 2
 misses by 0.006 dB.
 
+6.7 Layer fill
+--------------
+
+The fill tests of section 3.2 were built from commit f50e6ec. The CI lines
+ran through the project's runner, as below, and the two regression lines
+ran from the built binary with the arguments of their lines, side by side
+on two cores.
+
+.. code-block:: sh
+
+   make test T=fill_one_layer_11x5,fill_one_layer_8x8,fill_one_layer_11x24,fill_sweep_s1 JOBS=2
+
+Every tile that went through the encoder matched the model byte for byte.
+The results are listed below, and the figures of each row of the fill
+table over both regression lines are given in the Known Issues, section 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Result
+   * - ``fill_one_layer_11x5``
+     - Fails, 81 of 90 bytes (90.0%) after sixteen whole-pass trials
+   * - ``fill_one_layer_8x8``
+     - Fails, 301 of 422 bytes (71.3%) after sixteen whole-pass trials
+   * - ``fill_one_layer_11x24``
+     - Fails, 60 of 68 bytes (88.2%) after sixteen whole-pass trials
+   * - ``fill_sweep_s1``
+     - Pass in 34 s of CPU. Of 81 layers above their budget, 8 ended below
+       97%, five as a later budget leaves too little room (lowest 73.4%)
+       and three after sixteen whole-pass trials (lowest 53.0%, in a tile
+       of 37,250 lossless bytes that is coded by the model only)
+   * - ``fill_sweep_s1_400``
+     - Fails, layers 0 to 2 of tile 137 end below 97% (lowest 88.1%) in no
+       case of the fill table
+   * - ``fill_sweep_s2_400``
+     - Pass in 26 s of CPU
+
 7. Coverage
 ===========
 
