@@ -128,6 +128,15 @@ later tiles) come from an ``hd_tb_rand`` generator seeded in
 generator, not from the object's, so the test also seeds that generator
 with ``$urandom(seed)``. A test line gives the same images on every run.
 
+With ``far_grid`` set (the ``grid_random`` test) each axis of an image is
+placed independently. The image origin lies near zero, within 40 samples of
+a multiple of 2^16 steps of one of the job's precinct or code-block steps on
+the reference grid, anywhere from 2^29 to the top of the grid, or with its
+last sample at 2^32 - 1. A single tile's origin lies up to 64 samples before
+the image, near zero (so XTsiz reaches up to 2^32 - 1) or on a multiple of
+2^16. A grid of several tiles starts inside its first tile. ROI rectangles
+may reach 0xFFFF, so that the tile origin plus a corner passes 2^32.
+
 The weights of the constraint blocks are listed below.
 
 .. list-table::
@@ -301,6 +310,23 @@ when a twin matches the source and no twin decodes to other samples.
 
 The image then prints a ``DECODER LIMIT`` or ``WAIVED`` line that names the
 twins and their results, and the summary counts the twins read.
+
+An image far out on the reference grid is read by every decoder through
+its grid twin. ffmpeg 7.1 refuses a grid on which its picture-size check
+fails, that is where (8 Xsiz + 1024)(Ysiz + 128) reaches 2^31 - 1, and
+OpenJPEG 2.5 refuses Xsiz or Ysiz above 2^31 - 1, so the scoreboard uses
+the twin for every image past either bound. ``hd_tb_grid_twin.py`` writes
+the same bytes with the image and tile origins in SIZ moved down by a
+multiple of the largest precinct step on the reference grid, 2^(PP + N - r)
+over every resolution of every COD and COC segment, and a grid one tile
+across (or down) gets its tile origin at the image origin. Every tile,
+band, code-block and precinct bound and every sample parity then moves by
+whole steps, so the twin holds the same packets and decodes to the same
+samples. The image prints a ``GRID TWIN`` line and the summary counts
+them. With large precincts on both axes the twin can still fail ffmpeg's
+check, and ffmpeg then states "Large Dimensions is not implemented", so
+OpenJPEG's decode of the twin judges the image by the decoder-limit rule
+above.
 
 ``hd_tb_recon97.py`` reads the source, the tile bounds, transforms, levels
 and step sizes of each tile, and the reference model's quantized indices of
@@ -709,9 +735,38 @@ test starts from random initial state, resets the encoder and reads
      - The model's codestreams of the three ffmpeg fault classes (ROI with
        and without bypass, CPRL with small precincts, RPCL with an empty
        resolution), decoded by both decoders without the encoder
+   * - ``grid_precinct_x``, ``grid_precinct_y``
+     - A 4 x 4 noise tile at 0x40007 on the reference grid in x (or in y),
+       no levels, 4 x 4 blocks and 16 x 16 precincts, so its two blocks lie
+       in precinct 0x4000, whose span in block cells crosses 2^16. Xsiz
+       0x4000B, XOsiz 0x40007, XTOsiz 0x40003, XTsiz 16, and the other axis
+       4 samples from zero
+   * - ``grid_last_x``, ``grid_last_x0``, ``grid_last_y``, ``grid_last_y0``
+     - A 4 x 4 noise tile whose last sample lies at 2^32 - 1 in x (or in
+       y), with one level (or none), 4 x 4 blocks and 4 x 4 precincts.
+       Xsiz 0xFFFFFFFF, XOsiz 0xFFFFFFFB, XTOsiz 0xFFFFFFF7, XTsiz 8
+   * - ``grid_column``
+     - A 31 x 8 tile of 8 x 8 blocks in column 15 of a sixteen-tile image
+       (XOsiz 0xFFFFFE05, XTOsiz 0xFFFFFE00, XTsiz 32, tile from
+       0xFFFFFFE0 to 2^32 - 1), first alone with the first-tile and
+       last-tile flags and compared with the model only, then the whole
+       image, which is decoded
+   * - ``grid_hang_rpcl``, ``grid_hang_pcrl``, ``grid_hang_cprl``
+     - The tile of ``grid_last_x0`` under RPCL, PCRL and CPRL. The job's
+       cycle window is held to 30,000 clocks, ten times the tile's time, so
+       a tile whose position walk does not end fails on the watchdog
+   * - ``grid_random``
+     - Five constrained-random images, one per progression, with origins
+       spread over the whole grid (section 3.2), small precincts and ROI
+       rectangles that may reach 0xFFFF, all through the queue at once
+
+The directed ``grid_*`` tests run in a work area of three 4 KB slots at
+0x40000000, and every ``grid_*`` test checks that each burst lies in the
+region of its client: pixel reads in the sources, codestream writes in the
+outputs, and every other burst inside the three slots.
 
 ``dv/top/regress.list`` holds the longer runs of ``make regress``: 24 more
-``constrained`` seeds, two larger constrained images, the ``random`` and
+``constrained`` seeds, eight more ``grid_random`` seeds, two larger constrained images, the ``random`` and
 ``model_ffmpeg`` tests with ``+random_style``, ``+random_precincts`` and
 ``+mixed_depths``, the full ``r1_sweep`` and the full-slot output hold
 below. The CPU limit of each constrained line is sized from a measured run

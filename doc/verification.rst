@@ -121,6 +121,11 @@ bound of section 2.1.
      - State
    * - Geometry, odd image and tile offsets, block numbering
      - ffmpeg exact
+   * - Tiles anywhere on the 32-bit reference grid, up to a last sample at
+       2^32 - 1
+     - OpenJPEG exact, on the grid twin past its INT_MAX limit; ffmpeg
+       exact where the image or its twin passes ffmpeg's picture-size
+       check (Hoddesdon-J2K Top-Level Testbench, section 3.3)
    * - DC level shift, RCT, reversible 5/3, 1 to 16 bits, signed data
      - ffmpeg exact
    * - Block coding, run mode, MQ FLUSH, pass-length rule
@@ -528,6 +533,13 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - CI
      -
+   * - ``grid_precinct_x``, ``grid_precinct_y``, ``grid_last_x``,
+       ``grid_last_x0``, ``grid_last_y``, ``grid_last_y0``, ``grid_column``,
+       ``grid_hang_rpcl``, ``grid_hang_pcrl``, ``grid_hang_cprl``,
+       ``grid_random_s1``, ``grid_random_s2``
+     - 16 coders
+     - CI
+     -
    * - ``small_constrained_s1``, ``small_r4_odd_offsets``,
        ``small_multi_tile``
      - 4 coders
@@ -581,6 +593,10 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - Regression
      - Other clients, stages and DRAM timings of the CI error tests
+   * - ``grid_random_s3`` .. ``s10``
+     - 16 coders
+     - Regression
+     - ``grid_random_s1``, ``s2``
    * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
      - 4 coders
      - Regression

@@ -174,8 +174,8 @@ class hd_tb_job;
 
   // Tiles needed to cover the image from the tiling origin
   function void count_tiles();
-    tiles_x = (xsiz - xtosiz + xtsiz - 1) / xtsiz;
-    tiles_y = (ysiz - ytosiz + ytsiz - 1) / ytsiz;
+    tiles_x = int'((longint'(xsiz) - xtosiz + xtsiz - 1) / xtsiz);
+    tiles_y = int'((longint'(ysiz) - ytosiz + ytsiz - 1) / ytsiz);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -18,6 +18,7 @@ package hd_tb_pkg;
   `include "hd_tb_gen.svh"
   `include "hd_tb_random_job.svh"
   `include "hd_tb_env.svh"
+  `include "hd_tb_tests_grid.svh"
   `include "hd_tb_tests.svh"
   `include "hd_tb_tests_err.svh"
 

@@ -88,6 +88,9 @@ class hd_tb_random_job;
   int                    levels_max       = 5;
   int                    cb_max_log2      = 6;
 
+  // Image and tile origins spread over the whole 32-bit grid
+  bit                    far_grid         = 0;
+
   // component values after randomize()
   int unsigned           precision        [4];
   bit                    is_signed        [4];
@@ -332,10 +335,85 @@ class hd_tb_random_job;
     if (job.comp[c].irreversible) set_steps(job, c);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Far-grid geometry
+  // ---------------------------------------------------------------------------
+
+  function longint unsigned wide_range(longint unsigned lo, longint unsigned hi);
+    longint unsigned draw = {rng.next(), rng.next()};
+    if (hi <= lo) return lo;
+    return lo + draw % (hi - lo + 1);
+  endfunction
+
+  // Exponent of a precinct or code-block step on the reference grid, from
+  // a random component and resolution of the job
+  function int cell_step(hd_tb_job job, bit vertical);
+    int c      = rng.range(0, job.ncomp - 1);
+    int levels = job.comp[c].levels;
+    int r      = rng.range(0, levels);
+    int pp     = vertical ? job.comp[c].ppy[r] : job.comp[c].ppx[r];
+    int cb     = vertical ? job.comp[c].ycb : job.comp[c].xcb;
+    int nb     = (r == 0) ? levels : levels - r + 1;
+    int block  = (r == 0) ? pp : pp - 1;
+    if (rng.chance(50)) return pp + levels - r;
+    return ((cb < block) ? cb : block) + nb;
+  endfunction
+
+  // One axis of an image far out on the grid. The image origin lies near
+  // zero, near a multiple of 2^16 cells of a precinct or block step, between
+  // 2^29 and 2^32, or with the last sample at 2^32 - 1. The tile origin of a
+  // single tile lies just before the image, near zero or on a 2^16 boundary,
+  // and a grid of several tiles starts inside its first tile.
+  function void far_axis(int unsigned extent, int unsigned tile_extent, int unsigned pieces,
+                         int step, output int unsigned origin, output int unsigned size,
+                         output int unsigned tile_origin, output int unsigned tile_size);
+    longint unsigned top = 64'hFFFF_FFFF - extent;
+    longint unsigned value;
+    longint unsigned spacing;
+    longint unsigned tile_start;
+    case (rng.range(0, 3))
+      0: value = rng.range(0, 300);
+      1: begin
+        if (16 + step <= 31) begin
+          spacing = longint'(1) << (16 + step);
+          value   = wide_range(1, top / spacing) * spacing + rng.range(0, 80);
+          value   = (value >= 40) ? value - 40 : 0;
+        end else value = wide_range(longint'(1) << 29, top);
+      end
+      2: value = wide_range(longint'(1) << 29, top);
+      default: value = top;
+    endcase
+    if (value > top) value = top;
+    origin = 32'(value);
+    size   = 32'(value + extent);
+
+    if (pieces > 1) begin
+      tile_size   = tile_extent;
+      tile_origin = 32'(value - rng.range(0, (value < tile_extent - 1) ? int'(value) : tile_extent - 1));
+      return;
+    end
+    case (rng.range(0, 2))
+      0: tile_start = value - rng.range(0, (value < 64) ? int'(value) : 64);
+      1: tile_start = rng.range(0, (value < 300) ? int'(value) : 300);
+      default: tile_start = (value >> 16) << 16;
+    endcase
+    tile_origin = 32'(tile_start);
+    value       = longint'(size) - tile_start + rng.range(0, 16);
+    tile_size   = 32'((value > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : value);
+  endfunction
+
   // Image and tile grid on the reference grid
   function void set_geometry(hd_tb_job job);
     int tile_width  = (width + across - 1) / across;
     int tile_height = (height + down - 1) / down;
+    if (far_grid) begin
+      far_axis(width, tile_width, across, cell_step(job, 0), job.xosiz, job.xsiz, job.xtosiz,
+               job.xtsiz);
+      far_axis(height, tile_height, down, cell_step(job, 1), job.yosiz, job.ysiz, job.ytosiz,
+               job.ytsiz);
+      job.count_tiles();
+      return;
+    end
     case (origin_kind)
       0: begin
         job.xosiz = 0;
@@ -436,6 +514,11 @@ class hd_tb_random_job;
       job.roi_rect[k][2] = x0 + rng.range(0, tile_width);
       job.roi_rect[k][3] = y0 + rng.range(0, tile_height);
       job.roi_enable[k]  = 1'b1;
+
+      // far out on the grid a rectangle may reach the field's limit, so
+      // that tile origin plus corner passes 2^32
+      if (far_grid && rng.chance(30)) job.roi_rect[k][2] = 16'hFFFF;
+      if (far_grid && rng.chance(30)) job.roi_rect[k][3] = 16'hFFFF;
     end
     for (int c = 0; c < job.ncomp; c++) begin
       int mb = largest_mb(job, c);

@@ -36,7 +36,7 @@ class hd_tb_expect;
 
   // Quantized 9/7 blocks, each as component, resolution, band, x0, y0,
   // width and height followed by its signed indices row by row
-  int                  quantized[$];
+  longint              quantized[$];
 
   // What the model placed at an offset of its codestream
   function string where(int unsigned offset);

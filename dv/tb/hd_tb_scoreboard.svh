@@ -47,6 +47,7 @@ class hd_tb_scoreboard;
   string      twin_script         = "dv/tb/hd_tb_opj_twin.py";
   string      walk_script         = "dv/tb/hd_tb_j2kwalk.py";
   string      jj2000_source       = "dv/tb/hd_tb_jj2000.java";
+  string      grid_script         = "dv/tb/hd_tb_grid_twin.py";
 
   // figures of the run
   int         budget_layers;
@@ -69,6 +70,7 @@ class hd_tb_scoreboard;
   string      limit_cases         [$];
   int         opj_twins;
   int         ffmpeg_twins;
+  int         grid_twins;
   int         lossy_checked;
   int         lossy_unjudged;
   hd_tb_cover plan_cover;
@@ -490,6 +492,26 @@ class hd_tb_scoreboard;
     foreach (stream[i]) hd_tb_file_put(file, stream[i]);
     hd_tb_file_close(file);
 
+    // decoders read an image beyond their grid limits through its grid twin
+    if (beyond_grid(entries[0].job)) begin
+      string twin = {work_dir, "/", case_name, ".grid.j2k"};
+      void'($system({"rm -f ", twin}));
+      if ($system($sformatf("python3 %s %s %s > %s.log 2>&1", grid_script, j2k_path, twin, twin)) != 0)
+      begin
+        hd_tb_report::error({case_name, ": the grid twin could not be written (", twin, ".log)"});
+        return;
+      end
+      grid_twins++;
+      hd_tb_report::info($sformatf(
+                         "GRID TWIN %s: Xsiz 0x%08h and Ysiz 0x%08h are beyond ffmpeg's picture-size check or OpenJPEG's INT_MAX, every decoder reads %s",
+                         case_name,
+                         entries[0].job.xsiz,
+                         entries[0].job.ysiz,
+                         twin
+                         ));
+      j2k_path = twin;
+    end
+
     // ffmpeg misdecodes ROI blocks, so an ROI image beyond OpenJPEG's limit
     // has no decoder left
     fault = ffmpeg_fault_class(entries);
@@ -664,6 +686,14 @@ class hd_tb_scoreboard;
     end else begin
       hd_tb_report::error({case_name, ": ", ffmpeg_why, "; OpenJPEG: ", opj_state == 0 ? "exact" : opj_why});
     end
+  endfunction
+
+  // ffmpeg 7.1 refuses a grid that fails av_image_check_size() on Xsiz
+  // and Ysiz, and OpenJPEG 2.5 coordinates above INT_MAX
+  static function bit beyond_grid(hd_tb_job job);
+    longint limit = 64'h7FFF_FFFF;
+    if (job.xsiz > limit || job.ysiz > limit) return 1;
+    return (8 * longint'(job.xsiz) + 1024) * (longint'(job.ysiz) + 128) >= limit;
   endfunction
 
   static function int coded_planes(hd_tb_entry entries[$]);
@@ -1294,6 +1324,8 @@ class hd_tb_scoreboard;
                        lossy_checked,
                        lossy_unjudged
                        ));
+    if (grid_twins > 0)
+      hd_tb_report::info($sformatf("GRID TWINS: %0d images decoded from their grid twins", grid_twins));
     if (ffmpeg_limits > 0 || opj_twins > 0 || ffmpeg_twins > 0) begin
       string names = "";
       foreach (limit_cases[i]) names = {names, i ? ", " : "", limit_cases[i]};
