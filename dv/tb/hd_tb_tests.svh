@@ -1837,7 +1837,7 @@ class hd_tb_tests;
       "corner_output_ready": test_corner_output_hold(1);
       "grid_precinct_x", "grid_precinct_y", "grid_last_x", "grid_last_x0", "grid_last_y",
       "grid_last_y0", "grid_column", "grid_hang_rpcl", "grid_hang_pcrl", "grid_hang_cprl",
-      "grid_random":       hd_tb_tests_grid::run(this, env, seed, name);
+      "grid_random", "grid_model": hd_tb_tests_grid::run(this, env, seed, name);
       default:             run_extra(name);
     endcase
     env.wait_cycles(20);
