@@ -759,6 +759,11 @@ test starts from random initial state, resets the encoder and reads
      - Five constrained-random images, one per progression, with origins
        spread over the whole grid (section 3.2), small precincts and ROI
        rectangles that may reach 0xFFFF, all through the queue at once
+   * - ``grid_model``
+     - The model's codestreams of the ``grid_precinct_x`` tile, the
+       ``grid_last_y`` tile, the ``grid_column`` image under RPCL and ten
+       random far-grid images of ``grid_random``'s kind without budgets,
+       decoded without the encoder
 
 The directed ``grid_*`` tests run in a work area of three 4 KB slots at
 0x40000000, and every ``grid_*`` test checks that each burst lies in the
@@ -766,7 +771,7 @@ region of its client: pixel reads in the sources, codestream writes in the
 outputs, and every other burst inside the three slots.
 
 ``dv/top/regress.list`` holds the longer runs of ``make regress``: 24 more
-``constrained`` seeds, eight more ``grid_random`` seeds, two larger constrained images, the ``random`` and
+``constrained`` seeds, nine more ``grid_random`` seeds, two larger constrained images, the ``random`` and
 ``model_ffmpeg`` tests with ``+random_style``, ``+random_precincts`` and
 ``+mixed_depths``, the full ``r1_sweep`` and the full-slot output hold
 below. The CPU limit of each constrained line is sized from a measured run

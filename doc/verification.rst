@@ -536,7 +536,7 @@ unit lists all run in CI. Tests marked (KF) are in
    * - ``grid_precinct_x``, ``grid_precinct_y``, ``grid_last_x``,
        ``grid_last_x0``, ``grid_last_y``, ``grid_last_y0``, ``grid_column``,
        ``grid_hang_rpcl``, ``grid_hang_pcrl``, ``grid_hang_cprl``,
-       ``grid_random_s1``, ``grid_random_s2``
+       ``grid_random_s2``, ``grid_model``
      - 16 coders
      - CI
      -
@@ -593,10 +593,10 @@ unit lists all run in CI. Tests marked (KF) are in
      - 16 coders
      - Regression
      - Other clients, stages and DRAM timings of the CI error tests
-   * - ``grid_random_s3`` .. ``s10``
+   * - ``grid_random_s1``, ``grid_random_s3`` .. ``s10``
      - 16 coders
      - Regression
-     - ``grid_random_s1``, ``s2``
+     - ``grid_random_s2``
    * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
      - 4 coders
      - Regression
@@ -1321,6 +1321,62 @@ quantizer threshold, moves the PSNR of a component whose double-model error
 is below 1 square LSB by about 0.5 dB. The rule applies to every 9/7
 component whose double-model error is above zero, so both lines fail. Note that in both the encoder's reconstruction is the
 closer one to the source.
+
+6.4.2 Far-grid runs
+~~~~~~~~~~~~~~~~~~~
+
+The ``grid_*`` tests were run through the project's runner on the default
+build, first on the revision before the reference-grid mend of the rate,
+packet, front, coding and control units, then with it. The results are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - Before the mend
+     - With the mend
+   * - ``grid_precinct_x``, ``grid_precinct_y``
+     - Fail on ``a_node_range`` of the rate stage's header coder
+     - Pass, 106 and 108 bytes, both decoders exact without a twin
+   * - ``grid_last_x``, ``grid_last_y``
+     - Fail, the codestream differs from the model at its first packet
+       byte (``grid_last_x`` gives 89 bytes with every block absent)
+     - Pass, 126 bytes each, both decoders exact on the grid twin
+   * - ``grid_last_x0``, ``grid_last_y0``
+     - Fail in the same way
+     - Pass, 106 and 108 bytes, both decoders exact on the grid twin
+   * - ``grid_column``
+     - Fail, tile 15 alone differs from the model at its first packet
+       byte
+     - Pass, tile 15 alone 308 bytes, and the sixteen-tile image exact in
+       both decoders on the grid twin
+   * - ``grid_hang_rpcl``, ``grid_hang_pcrl``, ``grid_hang_cprl``
+     - Fail on the watchdog, no status entry 30,000 clocks after the submit
+     - Pass, 106 bytes each after about 2,100 clocks, both decoders exact
+       on the grid twin
+   * - ``grid_random_s2``
+     - Fails on ``a_node_range``
+     - Pass in 62 s of CPU. Four images are read through the grid twin.
+       The RPCL image is ffmpeg's known fault class and OpenJPEG is exact,
+       and in the CPRL image ffmpeg states "Large Dimensions" on the twin
+       while OpenJPEG's MCT-free twin is exact
+   * - ``grid_random_s1``
+     - Fails, the codestream of ``g1_0`` differs from the model in the
+       first packet of resolution 1
+     - Ends on the CI line's 120 s CPU limit after seven matching status
+       entries; run from the binary with a 900 s limit it passes in 176 s,
+       and the line moved to ``make regress`` with a limit of 360 s
+   * - ``grid_model``
+     - Not run
+     - The three directed images decode exactly in both decoders, the two
+       far ones on the grid twin
+
+The byte counts of the issue that reported these faults (103, 117, 98 and
+265 bytes) belong to source samples that it does not give, so they are not
+compared. The tests compare every codestream with the model, and both
+decoders read each image.
 
 6.5 Unit testbench runs
 -----------------------

@@ -252,6 +252,7 @@ class hd_tb_tests_grid;
   task test_model();
     hd_tb_random_job rj = new(env.limits);
     hd_tb_job        job;
+    process          proc;
     int              count = 10;
     void'($value$plusargs("images=%d", count));
 
@@ -272,11 +273,17 @@ class hd_tb_tests_grid;
     rj.samples_max = 2048;
     rj.far_grid    = 1;
     rj.srandom(seed);
+    proc = process::self();
+    proc.srandom(seed);
     void'($urandom(seed));
     for (int i = 0; i < count; i++) begin
-      if (!rj.randomize()) begin
-        hd_tb_report::error($sformatf("randomize() failed for image %0d", i));
-        return;
+      int tries = 1;
+      while (!rj.randomize()) begin
+        if (tries == 8) begin
+          hd_tb_report::error($sformatf("randomize() failed %0d times for image %0d", tries, i));
+          return;
+        end
+        tries++;
       end
       rj.prog = i % 5;
       if (rj.prog == 3) rj.tp_split = 0;
