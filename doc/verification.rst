@@ -123,9 +123,10 @@ bound of section 2.1.
      - ffmpeg exact
    * - Tiles anywhere on the 32-bit reference grid, up to a last sample at
        2^32 - 1
-     - OpenJPEG exact, on the grid twin past its INT_MAX limit; ffmpeg
-       exact where the image or its twin passes ffmpeg's picture-size
-       check (Hoddesdon-J2K Top-Level Testbench, section 3.3)
+     - OpenJPEG exact, on the grid twin past its INT_MAX limit, and
+       ffmpeg exact where the image or its twin passes its picture-size
+       check, outside its faults of section 6.3 (Hoddesdon-J2K Top-Level
+       Testbench, section 3.3)
    * - DC level shift, RCT, reversible 5/3, 1 to 16 bits, signed data
      - ffmpeg exact
    * - Block coding, run mode, MQ FLUSH, pass-length rule
@@ -1370,13 +1371,13 @@ listed below.
        and the line moved to ``make regress`` with a limit of 360 s
    * - ``grid_model``
      - Not run
-     - The three directed images decode exactly in both decoders, the two
-       far ones on the grid twin
-
-The byte counts of the issue that reported these faults (103, 117, 98 and
-265 bytes) belong to source samples that it does not give, so they are not
-compared. The tests compare every codestream with the model, and both
-decoders read each image.
+     - Pass in 4 s of CPU. The three directed images decode exactly in
+       both decoders, the two far ones on the grid twin. Of the ten random
+       images, five are exact in both decoders and one 9/7 image passes
+       the 0.2 dB rule in both. ffmpeg states "Large Dimensions" on three
+       twins, which OpenJPEG judges (one through its MCT-free twin), and
+       one image with MCT over other level counts is judged on ffmpeg
+       alone
 
 6.5 Unit testbench runs
 -----------------------

@@ -186,7 +186,7 @@ class hd_tb_tests_grid;
     env.scoreboard.decode_image(base.name, image, entries);
   endtask
 
-  // Case 2's tile with no levels under a position-major order. The walk of
+  // The tile of grid_last_x0 under a position-major order. The walk of
   // positions must end at the tile's last column, so a tile that never
   // completes fails on the job's cycle window, which is held to 30,000
   // clocks here, ten times the tile's own time.
