@@ -1374,7 +1374,7 @@ listed below.
      - Pass in 4 s of CPU. The three directed images decode exactly in
        both decoders, the two far ones on the grid twin. Of the ten random
        images, five are exact in both decoders and one 9/7 image passes
-       the 0.2 dB rule in both. ffmpeg states "Large Dimensions" on three
+       the 0.2 dB rule. ffmpeg states "Large Dimensions" on three
        twins, which OpenJPEG judges (one through its MCT-free twin), and
        one image with MCT over other level counts is judged on ffmpeg
        alone
