@@ -189,7 +189,7 @@ class hd_tb_tests_grid;
   // The tile of grid_last_x0 under a position-major order. The walk of
   // positions must end at the tile's last column, so a tile that never
   // completes fails on the job's cycle window, which is held to 30,000
-  // clocks here, ten times the tile's own time.
+  // clocks here, about fourteen times the tile's own time.
   task test_hang(int prog);
     hd_tb_job job = small_job($sformatf("grid_hang_p%0d", prog), 0, 2);
     job.prog = prog;
