@@ -753,8 +753,9 @@ test starts from random initial state, resets the encoder and reads
        image, which is decoded
    * - ``grid_hang_rpcl``, ``grid_hang_pcrl``, ``grid_hang_cprl``
      - The tile of ``grid_last_x0`` under RPCL, PCRL and CPRL. The job's
-       cycle window is held to 30,000 clocks, about fourteen times the tile's 2,100, so
-       a tile whose position walk does not end fails on the watchdog
+       cycle window is held to 30,000 clocks, about fourteen times the
+       tile's 2,100, so a tile whose position walk does not end fails on
+       the watchdog
    * - ``grid_random``
      - Five constrained-random images, one per progression, with origins
        spread over the whole grid (section 3.2), small precincts and ROI
