@@ -121,6 +121,12 @@ bound of section 2.1.
      - State
    * - Geometry, odd image and tile offsets, block numbering
      - ffmpeg exact
+   * - Tiles anywhere on the 32-bit reference grid, up to a last sample at
+       2^32 - 1
+     - OpenJPEG exact, on the grid twin past its INT_MAX limit, and
+       ffmpeg exact where the image or its twin passes its picture-size
+       check, outside its faults of section 6.3 (Hoddesdon-J2K Top-Level
+       Testbench, section 3.3)
    * - DC level shift, RCT, reversible 5/3, 1 to 16 bits, signed data
      - ffmpeg exact
    * - Block coding, run mode, MQ FLUSH, pass-length rule
@@ -554,6 +560,13 @@ every failure line of its log matches the expression of its entry
      - 16 coders
      - CI
      -
+   * - ``grid_precinct_x``, ``grid_precinct_y``, ``grid_last_x``,
+       ``grid_last_x0``, ``grid_last_y``, ``grid_last_y0``, ``grid_column``,
+       ``grid_hang_rpcl``, ``grid_hang_pcrl``, ``grid_hang_cprl``,
+       ``grid_random_s2``, ``grid_model``
+     - 16 coders
+     - CI
+     -
    * - ``small_constrained_s1``, ``small_r4_odd_offsets``,
        ``small_multi_tile``
      - 4 coders
@@ -617,6 +630,10 @@ every failure line of its log matches the expression of its entry
      - Regression
      - ``fill_sweep_s1``, whose 40 tiles are the first of
        ``fill_sweep_s1_400``
+   * - ``grid_random_s1``, ``grid_random_s3`` .. ``s10``
+     - 16 coders
+     - Regression
+     - ``grid_random_s2``
    * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
      - 4 coders
      - Regression
@@ -1489,6 +1506,62 @@ quantizer threshold, moves the PSNR of a component whose double-model error
 is below 1 square LSB by about 0.5 dB. The rule applies to every 9/7
 component whose double-model error is above zero, so both lines fail. Note that in both the encoder's reconstruction is the
 closer one to the source.
+
+6.4.2 Far-grid runs
+~~~~~~~~~~~~~~~~~~~
+
+The ``grid_*`` tests were run through the project's runner on the default
+build, first on the revision before the reference-grid mend of the rate,
+packet, front, coding and control units, then with it. The results are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - Before the mend
+     - With the mend
+   * - ``grid_precinct_x``, ``grid_precinct_y``
+     - Fail on ``a_node_range`` of the rate stage's header coder
+     - Pass, 106 and 108 bytes, both decoders exact without a twin
+   * - ``grid_last_x``, ``grid_last_y``
+     - Fail, the codestream differs from the model at its first packet
+       byte (``grid_last_x`` gives 89 bytes with every block absent)
+     - Pass, 126 bytes each, both decoders exact on the grid twin
+   * - ``grid_last_x0``, ``grid_last_y0``
+     - Fail in the same way
+     - Pass, 106 and 108 bytes, both decoders exact on the grid twin
+   * - ``grid_column``
+     - Fail, tile 15 alone differs from the model at its first packet
+       byte
+     - Pass, tile 15 alone 308 bytes, and the sixteen-tile image exact in
+       both decoders on the grid twin
+   * - ``grid_hang_rpcl``, ``grid_hang_pcrl``, ``grid_hang_cprl``
+     - Fail on the watchdog, no status entry 30,000 clocks after the submit
+     - Pass, 106 bytes each after about 2,100 clocks, both decoders exact
+       on the grid twin
+   * - ``grid_random_s2``
+     - Fails on ``a_node_range``
+     - Pass in 62 s of CPU. Four images are read through the grid twin.
+       The RPCL image is ffmpeg's known fault class and OpenJPEG is exact,
+       and in the CPRL image ffmpeg states "Large Dimensions" on the twin
+       while OpenJPEG's MCT-free twin is exact
+   * - ``grid_random_s1``
+     - Fails, the codestream of ``g1_0`` differs from the model in the
+       first packet of resolution 1
+     - Ends on the CI line's 120 s CPU limit after seven matching status
+       entries; run from the binary with a 900 s limit it passes in 176 s,
+       and the line moved to ``make regress`` with a limit of 360 s
+   * - ``grid_model``
+     - Not run
+     - Pass in 4 s of CPU. The three directed images decode exactly in
+       both decoders, the two far ones on the grid twin. Of the ten random
+       images, five are exact in both decoders and one 9/7 image passes
+       the 0.2 dB rule. ffmpeg states "Large Dimensions" on three
+       twins, which OpenJPEG judges (one through its MCT-free twin), and
+       one image with MCT over other level counts is judged on ffmpeg
+       alone
 
 6.5 Unit testbench runs
 -----------------------
