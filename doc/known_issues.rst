@@ -73,9 +73,9 @@ tests were not run on this revision. Each test is given with its reason.
    * - ``t2_stream_cost_s78``
      - A tile beyond the pass cache reads its windows one block at a time,
        each after the read latency of port B, so its rate stage takes
-       617,776 clocks against the bound of 387,565 of the encoder
+       616,837 clocks against the bound of 387,565 of the encoder
        specification, section 10.6 (``make test T=t2_stream_cost_s78`` on
-       the merged revision, 625,340 on commit d1a1969, section 2).
+       commit 1c61e7c, 617,776 before the pass-table head reads, section 2).
    * - ``perf_lossless`` (``make perf``)
      - MQ busy is 74.2% against the target of 75% on the lossless target
        tiles of 64 x 64 blocks (section 3).
@@ -91,6 +91,17 @@ tests were not run on this revision. Each test is given with its reason.
      - MQ busy is 59.7% (lossless) and 53.1% (9/7) against 75% on target
        tiles at the light end of the workload, 8.39 and 9.00 pairs a sample
        (section 3).
+   * - ``fill_one_layer_11x5``, ``fill_one_layer_8x8``,
+       ``fill_one_layer_11x24``
+     - One-layer tiles with budgets far above the empty total reach 81 of
+       90 bytes (90.0%), 301 of 422 (71.3%) and 60 of 68 (88.2%) after the
+       sixteen whole-pass trials of fill step 2, a case of the fill table of
+       the encoder specification, section 10.1. The codestreams match the
+       model (section 3).
+   * - ``fill_sweep_s1_400`` (``make regress``)
+     - Layers 0 to 2 of tile 137 end at 88.1% to 90.7% of their budgets in
+       no case of the fill table, although one byte of the first pass of
+       block 4 fits. The encoder and the model agree (section 3).
    * - ``perf_worst_lossy``, ``perf_worst_cb32`` (``make perf``)
      - On the worst-case target tiles, MQ busy was 67.9% against 75% with
        64 x 64 blocks, and with 32 x 32 blocks the tile period was 1.705
@@ -141,8 +152,9 @@ yet.
   with a window costs the read latency of port B. Only the rest of a window
   whose scan stopped early overlaps the next request. Requesting the next
   blocks' windows ahead needs their slot bounds from the walk before the
-  source takes them, and ``hd_t2_fetch`` in the rate stage holds 64 beats,
-  fewer than a 100-clock latency needs at one beat a clock.
+  source takes them, and port B keeps only eight bursts of the rate stage
+  open, so windows requested ahead must come in long bursts to cover a
+  100-clock latency at one beat a clock.
 * Layouts of the units of more than 40,000 cells: ``hd_ctrl``, ``hd_dwt``,
   ``hd_quant``, ``hd_cbsched``, ``hd_cs``, the lane, ``hd_rate`` and
   ``hd_t2``. The small build brings none of them under the limit, and only
@@ -424,12 +436,12 @@ yet.
   changed after that commit, so ``hd_rate``, ``hd_t2``, ``hd_ingest``,
   ``hd_dwt``, ``hd_quant``, the lane, ``hd_cbsched`` and ``hd_ctrl`` must be
   synthesized and the whole encoder timed again.
-* ``.ci/run`` from a clean clone on eight cores took 14.5 minutes and 72
-  CPU-minutes on commit d39642c (``make ci`` prints each stage), with no
-  other run on the machine: lint, elaboration and proofs 9 CPU-minutes,
-  mutants with their two equivalence proofs 21, tests 41 and the coverage
-  report under one, within the 150 CPU-minute limit. It was not run on two
-  cores.
+* ``.ci/run`` from a clean clone on eight cores with an empty HOME took
+  17.7 minutes and 77 CPU-minutes on commit f62d9b2 (``make ci`` prints
+  each stage), with no other run on the machine: lint, elaboration and
+  proofs 8 CPU-minutes, mutants with their two equivalence proofs 23, tests
+  45 and the coverage report under one, within the 150 CPU-minute limit.
+  It was not run on two cores.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.
@@ -665,8 +677,7 @@ fixed.
 * The interface specification leaves some outcomes that the error tests
   needed unstated: the stage hand-offs that decide a faulting tile are not
   visible at the ports (the tests take the tile's first burst of that
-  stage), which tile slot comes first after a reset and whether an abort
-  restarts the rotation, the clock in which a read samples ``PERF_CYCLES``,
+  stage), the clock in which a read samples ``PERF_CYCLES``,
   and the start of an abort by ``OUT_FULL`` or ``COEF_OVERFLOW``, so the
   address and eight-clock checks are skipped for those two. The reference
   model gives ``EOC`` in the flags of an ``OUT_FULL`` entry, which the
@@ -676,11 +687,33 @@ fixed.
   the lane testbench.
 * A control testbench built at -O0 fails ``a_status_bound`` at time 5 in
   every test; the -O2 build used by the runner does not. Not investigated.
+* The packet stage still reads each block's pass-table summary as a
+  one-beat burst, so with eight bursts open a tile's set-up costs about
+  N (L + 18) / 8 clocks at read latency L before its first packet (found
+  by reading, not measured). The rate stage's load reads each summary with
+  the first entries of its table in one burst.
+* ``perf_big64`` is held to the rate-stage target of 0.9 of its period but
+  has never been run, and the light-end lines ``perf_light_lossless`` and
+  ``perf_light_lossy`` give lower MQ busy (59.7% and 53.1%) than an
+  earlier measurement on other light tiles (66.0% and 66.4%), whose tiles
+  were not reproduced. The light 9/7 line's MQ busy covers block coding
+  from the first completed tile on, because the counters are cleared there.
+* The strict 97% check of ``fill_one_layer`` does not pass over a layer
+  flagged impossible. None of its three shapes has one.
 * Synthesis results vary between runs of the same RTL (``hd_lane`` gave
   +1.6 ns in one run against -0.44 ns on record).
 
 5. Checks Not Run
 =================
+
+* On the revision that holds the full-grid widths, the pass-table head
+  reads, the early refusal and the registered ``irq``: ``make perf``, ``make
+  synth`` of ``hd_rate``, ``hd_t2`` and the whole encoder (each was
+  synthesized on its own branch before the merge), ``make regress`` (of its
+  new lines only ``grid_random_s1``, ``fill_sweep_s1_400`` and
+  ``fill_sweep_s2_400`` were run, from the built binary; ``grid_random_s3``
+  to ``s10`` were not), ``make pnr`` and ``make gate``. ``.ci/run`` passed
+  on commit f62d9b2 from a clean clone on eight cores with an empty HOME.
 
 * ``make regress`` was run on commit 05ab822 for the top-level, small and
   middle builds (78 of 81 default-build lines pass, every small-build line

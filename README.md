@@ -65,7 +65,8 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
   and pass entries through two readers with deep buffers, takes two pass
   entries a clock and sends four segment lengths a beat, and finds the next
   packet of the position orders in a fixed number of clocks; the rate
-  stage runs each fill trial over the one packet it changes.
+  stage runs each fill trial over the one packet it changes, and loads the
+  pass tables with each table's summary and first entries in one burst.
 - `make memories` lists every RAM by unit with the macros the wrappers
   choose and their area against the budget.
 - Not built yet: one walk a packet in the rate stage's sweeps, windows of
@@ -125,11 +126,14 @@ The target-tile figures come from testbench-made 256 x 256 three-component
 latency, four tiles a run, with the tile period taken over tiles 2 to 4.
 Each row names the commit it was measured on. 749e0ba holds the RTL of the
 previous revision and f8ab09b the same RTL with the four-trial cut in the
-specification. This revision changes the rate stage's fill step 2,
-streaming and marking read-ahead, the packet stage's geometry and header
-coder and the 9/7 and ICT widths. Of `make perf` only `perf_lossless`,
-`perf_lossy` and `perf_cb32` were run on it (commit 33ee00a), and c207dbe
-holds the rate stage's read-ahead alone. 375fdc6 came before the packet
+specification. 33ee00a holds the RTL before this revision, which holds
+reference-grid coordinates at full width, reads each pass-table head in one
+burst into the rate stage, ends validation at the first settled refusal
+and registers `irq`. Of `make perf` only `perf_lossless`, `perf_lossy`,
+`perf_cb32`, `perf_cb32_lossless` and the two light-end lines were run
+with the RTL of 33ee00a, and none on this revision; c207dbe holds the rate
+stage's marking read-ahead alone. Each `make perf` line of a target tile
+fails on a missed target, and the misses are listed known failures. 375fdc6 came before the packet
 stage's read-ahead, the rate stage's canonical sweeps and bounded fill
 steps and the coder's stripe preload. The 5/3 tiles average 10.9
 context-decision pairs a sample and the 9/7 tiles 10.1, and the worst-case
@@ -140,9 +144,10 @@ there to its last codestream write response.
 | Figure | Result | Make target |
 |---|---|---|
 | Steady-state tile period, lossless, 64 x 64 blocks (target at most 1.1) | 0.839 cycles a sample on commit 33ee00a and on commit 749e0ba, 0.906 on commit 2f81536 | `make perf` |
-| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.2% on commit 33ee00a and on commit 749e0ba, missed | `make perf` |
-| Steady-state tile period, lossless, 32 x 32 blocks (target at most 1.1) | 0.794 cycles a sample on commit 2f81536, 0.799 on commit 375fdc6 | `make perf` |
-| MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 83.4% on commit 2f81536 | `make perf` |
+| MQ coders busy during block coding, lossless, 64 x 64 blocks (target at least 75%) | 74.2% on commit 33ee00a and on commit 749e0ba, missed (`perf_lossless` fails on it, listed) | `make perf` |
+| MQ coders busy at the light end of the target workload, three back-to-back 64 x 64-block tiles, lossless at 8.39 and 9/7 with sixteen budgeted layers at 9.00 pairs a sample (target at least 75%) | 59.7% (tile period 0.821 cycles a sample) and 53.1% (0.780), missed (listed), with the RTL of commit 33ee00a | `make perf` (`perf_light_*`) |
+| Steady-state tile period, lossless, 32 x 32 blocks (target at most 1.1) | 0.783 cycles a sample with the RTL of commit 33ee00a, 0.794 on commit 2f81536 | `make perf` |
+| MQ coders busy during block coding, lossless, 32 x 32 blocks (target at least 75%) | 84.6% with the RTL of commit 33ee00a, 83.4% on commit 2f81536 | `make perf` |
 | Rate and packet stage clocks a lossless tile, 64 x 64 blocks | 4,941 and 19,327 (0.025 and 0.098 a sample) on commit 33ee00a, 4,903 and 19,313 on commit 749e0ba | `make perf` |
 | Rate and packet stage clocks a lossless tile, 32 x 32 blocks | 18,965 and 21,905 (0.096 and 0.111 a sample) on commit 2f81536 | `make perf` |
 | Steady-state tile period, 9/7 with sixteen budgeted layers, 64 x 64 blocks (target at most 1.1) | 0.827 cycles a sample (162,598 clocks) on commit 33ee00a, with the rate stage at 139,022 clocks a tile (0.855 of the period, target at most 0.9), the packet stage at 59,272 and MQ busy 69.3% (missed); 0.798 cycles a sample (156,907 clocks) on commit 749e0ba, with the rate stage at 140,789 clocks a tile (0.897 of the period, target at most 0.9; load 3,818, base 3,640, bisection 107,643, fill step 1 13,241, fill step 2 6,026 in 40 trials, commit 4,908 on tile 3), the packet stage at 59,582 and MQ busy 69.6% (target at least 75%, missed) | `make perf` |
@@ -151,27 +156,30 @@ there to its last codestream write response.
 | Rate stage clocks, target-size three-component ROI tile of 32 x 32 blocks beyond the pass cache (14,892 passes, 9/7, sixteen budgeted layers, reported) | 4,342,748 (3,832,689 in bisection), whole tile 4,848,551 clocks, on commit 5f9e84e (testbench) with the RTL of f8ab09b | `make perf` (`perf_roi`) |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.562 cycles a sample on commit 749e0ba, with the packet stage at 2,418 clocks a tile and MQ busy 42.5% | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 27,338 on commit 605fad6, 27,591 (20,520 in bisection) on commit 2626174, against 30,099 on commit 4e54045 | `make test T=t2_budget_s15` |
-| Rate stage clocks against the bound of the encoder specification, section 10.6: ROI-shaped unit tile within the pass cache (`t2_roi_cost_s76`), and beyond it (`t2_stream_cost_s78`) | 84,156 against 171,238 on commit 2640879; 617,776 against 387,565 on this revision (625,340 on commit d1a1969), missed (listed) | `make test T=t2_roi_cost_s76,t2_stream_cost_s78` |
+| Rate stage clocks against the bound of the encoder specification, section 10.6: the 32 x 32 ROI tile of 5,029 passes at a 100-clock latency in the t2 testbench (`t2_roi_load_s82`) and at the top level from the first ID 0 read to the first ID 1 read (`rate_read_bound`), an ROI-shaped unit tile within the pass cache (`t2_roi_cost_s76`), and beyond it (`t2_stream_cost_s78`) | 5,041 against 5,537 on commit 1c61e7c (7,940 before the pass-table head reads); 5,147 against 5,538; 80,600 against 171,238; 616,837 against 387,565, missed (listed) | `make test T=t2_roi_load_s82,rate_read_bound,t2_roi_cost_s76,t2_stream_cost_s78` |
 | Rate stage clocks, one 1,024 x 1,024 one-component tile of 16 x 16 blocks, 9/7 with sixteen budgeted layers (reported only) | 5,967,703 clocks for layer 0 on commit 2f81536; the run ends on the testbench's CPU limit in layer 1, so the tile was not measured | `make perf` (`perf_big16`) |
 | Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.877 and 0.969 | `make test T=bpc` |
-| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except the listed known failures (three ffmpeg faults and the 9/7 accuracy of `lossy_0`, known issues, section 1) | `make test` |
+| Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except the listed known failures (three ffmpeg faults, the 9/7 accuracy of `lossy_0` and three one-layer tiles below 97% of their budgets, known issues, section 1) | `make test` |
+| Tiles anywhere on the 32-bit reference grid (precincts past 2^16 cells, the grid's last code block, the last tile column, the position orders at the top of the grid, random origins), byte for byte with the model | every `grid_*` test of the CI list passes; ffmpeg and OpenJPEG refuse such grids, so the decoders read a twin moved down by a multiple of the largest precinct step | `make test` |
+| Refusal of a descriptor that breaks a field rule, and the interrupt's clock | every rule of the refusal table refused with its reason, field rules within 2,000 clocks (136 to 152 seen); `irq` one clock after its cause and after a clearing write (`validate_fields`, `irq_clock`) | `make test` |
+| Each layer's bytes at least 97% of its budget when the lossless size is larger | missed: 356 of 1,584 such layers of 800 random small tiles end below 97%, lowest 13.1%, by case in the known issues (section 3), on commit f50e6ec | `make regress` (`fill_sweep_*_400`) |
 | ROI with bypass (shift 11, styles 0x01 and 0x05), decoded bit for bit by ffmpeg and JJ2000 | passes (`roi_bypass`) | `make test T=roi_bypass` |
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets, with each fill step 1 bound checked against an exact dry run | every `t2_*` test of the CI list passes | `make test` |
 | 9/7 reconstruction against the double-precision model on the encoder's indices (rule: within 0.2 dB) | `lossy_0` (16-bit ICT, steps a quarter LSB) misses by 0.191 dB (listed); the eight random tiles of `lossy_random` in CI and the forty of `lossy_random_40` are within the rule wherever judged (30 of 40 judged; the others reconstruct exactly in the double model), on commit f08e833; 39 of 40 random tiles of the `lossy_0` kind within it by `scripts/dwt_width.py --tiles 40`, missed | `make test`, `make regress` |
 | 9/7 and ICT constant widths against the 0.2 dB rule | Q29 lifting, Q24 ICT constants, 13 fraction bits in the words and a reciprocal of 2^36: the whole 0.2 dB at the finest steps over precisions 1 to 16, and 0.151 dB on the judged random tiles | `make widths` |
-| SRAM macro area, default build (budget 45 mm²) | 42.92 mm² in 533 macros on commit d3fe06f | `make memories` |
-| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 1.45, 9.27, 4.65 and 3.70 mm², `hd_rate` over budget | `make memories` |
+| SRAM macro area, default build (budget 45 mm²) | 43.17 mm² in 531 macros on this revision | `make memories` |
+| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 1.45, 9.40, 4.78 and 3.70 mm² on this revision, `hd_rate` over budget | `make memories` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 71,426 on commit f8ab09b, over budget | `make synth` |
-| `hd_rate` and `hd_t2` cells and flops (budget 90,000 and 15,000 each) | `hd_rate` 202,268 and 28,743 on commit bbe81e5 (190,030 and 25,971 on commit d3fe06f, before the read-ahead), `hd_t2` 160,350 and 28,269 on commit 33ee00a (160,299 and 28,268 on commit d3fe06f), over budget | `make synth U=rate`, `U=t2` |
+| `hd_rate` and `hd_t2` cells and flops (budget 90,000 and 15,000 each) | `hd_rate` 202,268 and 28,743 on commit bbe81e5 (190,030 and 25,971 on commit d3fe06f, before the read-ahead), `hd_t2` 160,350 and 28,269 on commit 33ee00a (160,299 and 28,268 on commit d3fe06f); before their merge, `hd_t2` 159,282 and 28,199 with the full-grid widths (commit d41cb08), `hd_rate` 200,815 and 28,663 with them and 202,979 and 28,892 with the pass-table head reads (commit 1c61e7c); over budget, and the merged revision not synthesized | `make synth U=rate`, `U=t2` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 1,909,016 (282,511 flops) on commit f8ab09b, over budget | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | every unit and every inter-unit path met on commit f8ab09b, `hd_rate` by the smallest margin (+0.621 ns), +5.065 ns between units; since then `hd_rate` +0.458 ns on commit bbe81e5 and `hd_t2` +0.531 ns on commit 33ee00a (hold -1.010 ns in both before placement), `hd_dwt` +2.452 ns, `hd_quant` +2.468 ns and `hd_ingest` +8.649 ns on commit f08e833; the whole encoder was not synthesized again | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | every unit and every inter-unit path met on commit f8ab09b, `hd_rate` by the smallest margin (+0.621 ns), +5.065 ns between units; since then `hd_rate` +0.458 ns on commit bbe81e5 and `hd_t2` +0.531 ns on commit 33ee00a (hold -1.010 ns in both before placement), `hd_dwt` +2.452 ns, `hd_quant` +2.468 ns and `hd_ingest` +8.649 ns on commit f08e833; `hd_cbsched` +3.746 ns, and `hd_rate` and `hd_t2` unchanged at +0.458 and +0.531 ns, on the branches of the full-grid widths and the head reads before their merge; the whole encoder was not synthesized again | `make synth` |
 | Layout at 64 MHz, slow and fast corners (every net routed, no DRC, no negative slack) | the read arbiters of ports A and B (1,846 nets, setup +5.604 and +7.726 ns, hold +0.211 and +0.180 ns) and the write arbiter of port A (3,205 nets, setup +6.921 and +8.288 ns, hold +0.135 and +0.097 ns) routed clean; the write arbiter of port B (18,582 detailed-route violations in its best of three attempts) and `hd_ingest` (router crash, then stopped) not routed; the units past 40,000 cells not laid out | `make pnr` |
 | Gate level, small build | reset from unknown values in Icarus leaves every control output known; the top-level test on the netlist has not run | `make gate` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant and stuffing rule | proved by k-induction (depth 2) in 87 s on commit 953c9b3 | `make formal-mq` |
-| Line and branch coverage of the RTL, whole CI test list (target 90%) | 98.8% of lines, 98.2% of branches on commit d39642c | `make coverage` |
-| Test plan cover points, whole CI test list | 127 of 127 bins on commit d39642c | `make coverage` |
-| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 14.5 minutes and 72 CPU-minutes on commit d39642c (lint, elaboration and proofs 9, mutants 21, tests 41), 335 passed, 0 failed, seven listed known failures | `.ci/run` |
+| Line and branch coverage of the RTL, whole CI test list (target 90%) | 98.8% of lines, 98.2% of branches on commit f62d9b2 | `make coverage` |
+| Test plan cover points, whole CI test list | 127 of 127 bins on commit f62d9b2 | `make coverage` |
+| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 17.7 minutes and 77 CPU-minutes on commit f62d9b2 with an empty HOME (lint, elaboration and proofs 8, mutants 23, tests 45), 384 passed, 0 failed, ten listed known failures | `.ci/run` |
 | Mutants | 31 rows: 27 killed, 2 proved equivalent (M21 and M38, `make equiv`), 2 waived (M01 and M31), none surviving | `make mutants` |
 
 ## Known issues
