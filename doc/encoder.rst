@@ -768,11 +768,14 @@ tile goes on with the later layers by the same rules and completes.
 10.6 Rate-stage clocks
 ----------------------
 
-The rate stage of a tile takes at most C clocks, counted at port B from the
-tile's first read with ID 0 to its first read with ID 1, when the packet
-stage is idle as the rate stage ends and port B answers every read L clocks
-after its address with one beat a clock and no stall. The bound holds for L
-up to 100 clocks. Beyond about 110 clocks the eight bursts of sixteen beats
+The rate stage of a tile takes at most C clocks from taking its job to
+offering its result when port B answers every read L clocks after its
+address with one beat a clock and no stall. The bound holds for L up to 100
+clocks. At port B the interval from the tile's first read with ID 0 to its
+first read with ID 1 is at most C + 131 clocks when the packet stage is idle
+as the rate stage ends, because the packet stage's job is loaded from the
+descriptor RAM in between (control document, section 3). It is at most
+C + 261 clocks when that load waits for a front descriptor load under way. Beyond about 110 clocks the eight bursts of sixteen beats
 that a client may have outstanding no longer cover the latency, so port B
 cannot deliver a beat a clock to the rate stage. A tile is within the pass
 cache when its blocks hold at most 8,192 passes in all, and beyond it

@@ -573,7 +573,8 @@ has no faulting tile. ``STAT_BYTES`` is zero in every entry written by an
 abort except ``OUT_FULL``, where it is ``OUT_CAP``. ``FLAGS`` holds the
 ``AREA_OVERFLOW`` and ``BUDGET_IMPOSSIBLE`` flags that the coding and rate
 stages had reported for the tile before the abort, and for ``OUT_FULL``
-also ``MAIN_HEADER`` as for a completed tile. The ``DONE`` cause is raised
+also ``MAIN_HEADER`` when the tile is a first tile and its whole main header
+lies within ``OUT_CAP``. The ``DONE`` cause is raised
 for every entry and the ``ERROR`` cause for every entry of a result other
 than ``OK``.
 
