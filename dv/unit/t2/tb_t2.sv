@@ -81,10 +81,14 @@ module tb_t2;
   int              cut_scan = 0;
   int              cut_shapes;
   int              grid = 0;
+  int              small_tiles = 0;
+  int              within_cache = 0;
+  int              table_passes = 0;
   longint          limit = 4_000_000;
 
   // Count that tile 17's cut keeps: 0x1FF would end its header on 0xFF
   localparam int   CUT_COUNT = 'h1FE;
+  localparam int   CACHE_PASSES = 8192;
   longint          cycle = 0;
   longint          packet_clocks = 0;
 
@@ -229,12 +233,18 @@ module tb_t2;
   longint rate_last_beat;
   int     rate_bursts;
   int     rate_beats;
+  longint packet_first_address;
+  int     packet_bursts;
 
   always @(posedge clk)
     if (rst_n) begin
       if (rd_rate.arvalid && rd_rate.arready) begin
         if (rate_bursts == 0) rate_first_address = cycle;
         rate_bursts++;
+      end
+      if (rd_t2.arvalid && rd_t2.arready) begin
+        if (packet_bursts == 0) packet_first_address = cycle;
+        packet_bursts++;
       end
       if (rd_rate.rvalid && rd_rate.rready) begin
         rate_last_beat = cycle;
@@ -462,12 +472,25 @@ module tb_t2;
         threshold[l]  = 60_000 - 10_000 * l;
       end
     end
+    if (small_tiles && !directed) small_geometry();
     if (force_layers > 0 && !directed) layers = force_layers;
     if (force_levels >= 0 && !directed) for (int c = 0; c < 4; c++) levels[c] = force_levels;
     if (directed >= 9) directed_geometry();
     single_tile_image();
     if (grid == 7) far_geometry();
     else if (grid != 0) grid_geometry();
+  endfunction
+
+  // Small tiles of two to four components at one to five levels
+  function automatic void small_geometry();
+    ncomp = (comps != 0) ? comps : rnd(2, 4);
+    tx1 = tx0 + rnd(1, 16);
+    ty1 = ty0 + rnd(1, 16);
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = rnd(1, 5);
+      xcb[c] = rnd(2, 3);
+      ycb[c] = rnd(2, 3);
+    end
   endfunction
 
   // The image is the tile, in tile column and row 0
@@ -636,6 +659,10 @@ module tb_t2;
       roi_load_geometry();
       return;
     end
+    if (directed == 22) begin
+      short_load_geometry();
+      return;
+    end
     ncomp = (directed == 13) ? 3 : 1;
     tx0 = 0;
     ty0 = 0;
@@ -740,6 +767,32 @@ module tb_t2;
     end
   endfunction
 
+  // Tile 22 is one column of eight samples in four components at five
+  // levels, with 4 x 4 blocks and one layer without a budget. Only the LL
+  // block and the LH blocks of levels 1 to 3 hold samples.
+  function automatic void short_load_geometry();
+    ncomp = 4;
+    tx0 = 0;
+    ty0 = 0;
+    tx1 = 1;
+    ty1 = 8;
+    layers = 1;
+    prog = 0;
+    sop = 1'b0;
+    eph = 1'b0;
+    tp_split = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      levels[c] = 5;
+      xcb[c] = 2;
+      ycb[c] = 2;
+      style[c] = 0;
+      for (int r = 0; r < 6; r++) begin
+        ppx[c][r] = 15;
+        ppy[c][r] = 15;
+      end
+    end
+  endfunction
+
   function automatic void constrained_geometry();
     int shape[3][4] = '{'{1, 2, 4, 'h2c}, '{1, 3, 6, 'h00}, '{5, 5, 3, 'h25}};
     ncomp = 3;
@@ -823,6 +876,14 @@ module tb_t2;
       b.zero_planes = (b.index == 0) ? 4 : 3;
       b.passes = 3 * (((b.index < 40) ? 37 : 18) - b.zero_planes) - 2;
     end
+    // Samples alternating between 0 and 255 down the column leave only the
+    // level-1 LH coefficients, all 255: eight planes below two zero
+    // bit-planes, so 22 passes in that block of each component and none
+    // elsewhere
+    if (directed == 22) begin
+      b.zero_planes = 2;
+      b.passes = (b.res == 5) ? 22 : 0;
+    end
     b.area_overflow = 0;
     b.hull_points = 0;
     b.length = new[b.passes];
@@ -841,6 +902,7 @@ module tb_t2;
       if (directed == 8) step = rnd(25, 45);
       if (ones) step = (1 << rnd(1, 6)) - 1;
       if (directed >= 18 && directed != 20) step = (rnd(0, 19) == 0) ? rnd(100, 400) : rnd(1, 40);
+      if (directed == 22) step = rnd(1, 3);
       length += step;
       b.length[j] = length;
       b.term[j]   = ends_segment(b.style, j, b.passes);
@@ -1008,7 +1070,7 @@ module tb_t2;
     layout.table_base = 32'h0010_0000 + 16 * rnd(0, 255);
 
     // stride from the longest table, as a directed tile may pass max_passes
-    longest = max_passes;
+    longest = (table_passes > max_passes) ? table_passes : max_passes;
     foreach (tile.blocks[k]) if (tile.blocks[k].passes > longest) longest = tile.blocks[k].passes;
     layout.table_stride = 24'(16 + 16 * ((longest + 1) / 2));
     layout.code_base = 32'h0040_0000 + 16 * rnd(0, 255);
@@ -1356,6 +1418,11 @@ module tb_t2;
 
     foreach (tile.blocks[k]) make_block(tile.blocks[k]);
     place_blocks();
+    if (directed == 22 && (tile.blocks.size() != 16 || tile_passes() != 88))
+      fail($sformatf("short-load tile has %0d blocks and %0d passes", tile.blocks.size(),
+                     tile_passes()));
+    if (within_cache && tile_passes() > CACHE_PASSES)
+      fail($sformatf("tile %0d holds %0d passes, beyond the pass cache", t, tile_passes()));
 
     fill_records.delete();
     if (budgets) begin
@@ -1542,6 +1609,7 @@ module tb_t2;
       rate_job_taken = cycle;
       rate_bursts = 0;
       rate_beats = 0;
+      packet_bursts = 0;
       @(posedge clk);
       job_rate.valid <= 1'b0;
     end else begin
@@ -1605,6 +1673,10 @@ module tb_t2;
     while (got.size() < want.size()) @(posedge clk);
     packet_ended = cycle;
     packet_clocks += packet_ended - packet_began;
+    if (chain && rate_bound && packet_bursts > 0)
+      $display("tile %0d: %0d clocks from the rate stage's first read address to the packet stage's, %0d of them after the rate stage's result",
+               t, packet_first_address - rate_first_address,
+               packet_first_address - rate_began - rate_clocks);
     repeat (200) @(posedge clk);
     if (got.size() != want.size())
       fail($sformatf("tile %0d: %0d bytes, model %0d", t, got.size(), want.size()));
@@ -1642,8 +1714,6 @@ module tb_t2;
   // ---------------------------------------------------------------------------
   // Rate-stage clock bound of the encoder specification, section 10.6
   // ---------------------------------------------------------------------------
-
-  localparam int CACHE_PASSES = 8192;
 
   function automatic longint rate_bound_clocks();
     hd_model_precinct prc;
@@ -1696,8 +1766,9 @@ module tb_t2;
     longint bound;
     if (!rate_bound) return;
     bound = rate_bound_clocks();
-    $display("tile %0d: rate stage %0d clocks, bound %0d (%0d%%)", t, clocks, bound,
-             clocks * 100 / bound);
+    $display("tile %0d: rate stage %0d clocks, bound %0d (%0d%%), N %0d, Q %0d, L %0d, %s the pass cache",
+             t, clocks, bound, clocks * 100 / bound, tile.blocks.size(), tile_passes(), latency,
+             (tile_passes() > CACHE_PASSES) ? "beyond" : "within");
     $display("tile %0d: rate stage reads from clock %0d to %0d of the stage, %0d clocks from the first address to the last beat, %0d bursts, %0d beats",
              t, rate_first_address - rate_job_taken, rate_last_beat - rate_job_taken,
              rate_last_beat - rate_first_address + 1, rate_bursts, rate_beats);
@@ -1954,9 +2025,12 @@ module tb_t2;
     void'($value$plusargs("rate_bound=%d", rate_bound));
     void'($value$plusargs("cut_scan=%d", cut_scan));
     void'($value$plusargs("grid=%d", grid));
+    void'($value$plusargs("small_tiles=%d", small_tiles));
+    void'($value$plusargs("within_cache=%d", within_cache));
+    void'($value$plusargs("table_passes=%d", table_passes));
     rng_state = (longint'(seed) + 1) * 64'h9E37_79B9_7F4A_7C15;
     stall_state = (longint'(seed) + 1) * 64'hD6E8_FEB8_6659_FD93;
-    if (directed >= 8 && directed != 14 && directed != 21) budgets = 1;
+    if (directed >= 8 && directed != 14 && directed < 21) budgets = 1;
     hd_model_tables::build();
     model_mem = new();
     model_coder = new();
