@@ -78,7 +78,10 @@ The tile parameters are drawn as listed below.
      - 0 to 63 per component, or the value of ``+style``
 
 ``+levels`` and ``+layers`` fix the levels of every component and the layer
-count. Tiles with more than 600 blocks (60 with budgets) or more than 1,200
+count. With ``+small_tiles=1`` the tile is redrawn smaller after these
+draws: 2 to 4 components (or the count of ``+comps``), a size of 1 to 16 in
+each direction, 1 to 5 levels, and xcb and ycb of 2 or 3. Tiles with more
+than 600 blocks (60 with budgets) or more than 1,200
 tag-tree nodes are drawn again, except the directed tiles.
 
 3.2 Blocks
@@ -95,6 +98,13 @@ every third byte 0xFF in one block of four, and keep the lane's rules: no
 table is written in the layout of section 9 of the encoder specification.
 With ``+ones=1`` every pass adds 2^k - 1 bytes (k from 1 to 6), so that
 length fields of one bits fill header bytes with 0xFF.
+
+The table stride holds the longest table of the tile or of ``+passes``
+passes, or of ``+table_passes`` passes when that is larger. The encoder
+sizes its stride from the largest Mb + s of the tile (section 9 of the
+encoder specification), so ``+table_passes=31`` gives the 272-byte tables
+of 8-bit components with two guard bits, whose pass-table heads are not cut
+by the stride.
 
 3.3 Budgets
 -----------
@@ -260,6 +270,15 @@ The directed tiles of ``+directed`` are listed below.
        three zero bit-planes (block 0 has four), so the tile holds 5,029
        passes. With ``+passes=109`` the table stride is that of the
        top-level tile, 896 bytes.
+   * - 22
+     - A 1 x 8 tile of four components at five levels, 4 x 4 blocks, one
+       precinct a resolution and one layer without a budget, LRCP. Its
+       samples alternate between 0 and 255 down the column, which leaves
+       only the level-1 LH coefficients, all 255. That block of each
+       component has 22 passes and two zero bit-planes. The other three
+       blocks of a component (LL and the LH blocks of levels 2 and 3) have
+       none, and every other band is empty, so N = 16 and Q = 88. With
+       ``+passes=31`` the tables are 272 bytes apart, as in the encoder.
 
 3.6 Tiles Far from the Origin
 -----------------------------
@@ -370,9 +389,14 @@ model comparisons after it still run. The checks are listed below.
    * - Rate stage clocks
      - With ``+rate_bound=1``, the rate stage's clocks of a tile, from the
        job's acceptance to its result, are held to the bound of the
-       encoder specification, section 10.6. The rate stage's reads are
-       reported too, from its first address to its last beat, with their
-       bursts and beats
+       encoder specification, section 10.6, and printed with N, Q, L and
+       whether the tile is within the pass cache. The rate stage's reads
+       are reported too, from its first address to its last beat, with
+       their bursts and beats, and so are the clocks from its first read
+       address to the packet stage's
+   * - Pass cache
+     - With ``+within_cache=1`` a tile of more than 8,192 passes fails the
+       test
    * - Read port
      - ``ARADDR`` 16-byte aligned, at most 16 beats, no burst across 4 KB,
        ``RREADY`` never low with read data
@@ -460,6 +484,15 @@ The plusargs are listed below.
    * - ``+bound_check=0``
      - 1
      - No dry run of each fill step 1 candidate
+   * - ``+small_tiles=1``
+     - 0
+     - Small random tiles (section 3.1)
+   * - ``+table_passes=N``
+     - 0
+     - Passes that the table stride holds at least (section 3.2)
+   * - ``+within_cache=1``
+     - 0
+     - Fail on a tile beyond the pass cache
    * - ``+limit=N``
      - 4,000,000
      - Watchdog in clocks
@@ -567,6 +600,16 @@ The tests of ``tests.list`` are listed below. They run with
    * - ``t2_roi_load_s82``
      - Directed tile 21 with the rate-stage clock bound, port B answering
        exactly 100 clocks after each address with eight bursts open
+   * - ``t2_load_short_l1`` to ``t2_load_short_l100``
+     - Directed tile 22 with the rate-stage clock bound, port B answering
+       exactly 1, 2, 4, 8, 24 or 100 clocks after each address with eight
+       bursts open
+   * - ``t2_load_sweep_l1_s401`` to ``t2_load_sweep_l100_s411``,
+       ``t2_load_budget_l1_s412`` to ``t2_load_budget_l100_s420``
+     - Small random tiles within the pass cache with blocks of up to 4 or
+       8 passes in 272-byte tables, held to the rate-stage clock bound at
+       the latency in the name under the same port B, without and with
+       budgets
    * - ``t2_cut_trials_s79``
      - Directed tile 12 with budgets of 4,388 to 4,400 bytes, so that a cut
        is kept at its third trial (design review V5)
@@ -589,6 +632,9 @@ The ``regress.list`` of the folder (``make regress``) holds longer seeds of
 the budgeted kinds, sixteen budgeted layers (``t2_budget_layers16_s70``,
 ``t2_budget_layers16_s71`` and two more), tile-part split in every order,
 ``hd_t2`` alone with the model's records and the directed tiles 9 to 13.
+It also holds ``t2_rg_load_sweep_*`` and ``t2_rg_load_budget_*``, five
+seeds of the small tiles at each latency of 1, 2, 4, 8, 16, 24, 32, 48, 64,
+80 and 100 clocks, three without budgets and two with.
 
 7. Results
 ==========
@@ -616,14 +662,32 @@ on the commit that adds them. The results are listed below.
      - pass
      - 
    * - ``t2_cut_stuffed_header_s79``
-     - fail, known issue
-     - The rate stage ends the cut after two trials and gives layer 1 no
-       contribution
+     - pass
+     - Run again on commit b15dcbc
    * - ``t2_roi_load_s82``
      - pass
      - Rate stage 5,041 clocks against the bound of 5,537 on commit
-       1c61e7c, its reads 3,354 clocks from the first address to the last
-       beat, in 210 bursts of 2,591 beats
+       1c61e7c and on commit b15dcbc, its reads 3,354 clocks from the
+       first address to the last beat, in 210 bursts of 2,591 beats
+   * - ``t2_load_short_l1`` to ``t2_load_short_l100``
+     - fail
+     - Rate stage 1,026, 1,029, 1,033, 1,048, 1,072 and 1,220 clocks
+       against the bounds of 882, 884, 888, 896, 928 and 1,080 at L = 1,
+       2, 4, 8, 24 and 100 on commit b15dcbc. At L = 2 the load reads 245
+       beats in 16 bursts, from clock 5 to clock 253 of the stage.
+   * - ``t2_load_sweep_l1_s401`` to ``t2_load_sweep_l100_s411``
+     - 8 fail, 3 pass
+     - 13 of 66 tiles over the bound on commit b15dcbc, by up to 16.5%
+       (515 clocks against 442 at L = 1). The lines at L = 2, 48 and 80
+       pass.
+   * - ``t2_load_budget_l1_s412`` to ``t2_load_budget_l100_s420``
+     - pass
+     - 36 tiles, at most 59.4% of the bound
+
+The ``t2_rg_load_*`` lines of ``regress.list`` were run with
+``scripts/run_tests.py --list regress.list`` on commit b15dcbc. 46 of 396
+tiles were over the bound, 44 of 264 without budgets and 2 of 132 with
+budgets, by up to 15.5%, and 24 of the 55 lines fail.
 
 Each tile line of a log ends with the packet stage's clocks, from the job
 handshake to the last packet byte, and the last lines give their sum over
@@ -638,4 +702,9 @@ header is held to its dry-run size only through the tile-part plan and the
 model. The rate stage's trial totals are not seen at its ports, so a cut is
 checked through the kept count in its fill record, the dry-run sizes and
 the packet bytes, and the number of trials only in the model. The rate
-stage's run time is not measured.
+stage's clocks are held to their bound only in tests with
+``+rate_bound=1``, and only from its job to its result. The count of the
+encoder specification, section 10.6, from the rate stage's first read to
+the packet stage's first read, is printed and not checked, because it
+holds the testbench's own clocks between the rate stage's result and the
+packet stage's job.
