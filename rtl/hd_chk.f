@@ -23,6 +23,7 @@ rtl/chk/hd_lane_chk.sv
 rtl/chk/hd_lane_perf_chk.sv
 rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_perf_chk.sv
+rtl/chk/hd_rate_load_chk.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
 rtl/chk/hd_t2_iter_chk.sv

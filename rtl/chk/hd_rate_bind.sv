@@ -39,9 +39,39 @@ bind hd_rate hd_rate_chk u_chk (
     .cache_wr_data (cache_wr_data),
     .cache_wr_index(cache_wr_index),
     .load_passes   (total_passes),
-    .load_streamed (streamed),
-    .rest_beat     (u_load.rest_beat),
-    .rest_known    (u_load.rest_valid)
+    .load_streamed (streamed)
+);
+
+// pass-table loader
+bind hd_rate_load hd_rate_load_chk #(
+    .ENTRIES(ENTRIES)
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .start         (start),
+    .busy          (busy),
+    .layout        (layout),
+    .streamed      (streamed),
+    .req_valid     (req_valid),
+    .req_ready     (req_ready),
+    .req_rest      (rest_valid),
+    .req_addr      (req_addr),
+    .req_bytes     (req_bytes),
+    .beat_valid    (beat_valid),
+    .beat_ready    (beat_ready),
+    .beat_last     (beat_last),
+    .info_valid    (info_valid),
+    .info_passes   (info_passes),
+    .info_base     (info_base),
+    .cache_wr_en   (cache_wr_en),
+    .cache_wr_index(cache_wr_index),
+    .tag_push      (req_fire),
+    .tag_room      (tag_room),
+    .tag_pop       (beat_take && beat_last),
+    .tag_valid     (tag_valid),
+    .rest_push     (rest_push),
+    .rest_room     (rest_room)
 );
 
 // clocks of the stage by step, one PERF line a tile

@@ -42,9 +42,7 @@ module hd_rate_chk
     input logic [           1:0][63:0] cache_wr_data,
     input logic [   CACHE_W-1:0]       cache_wr_index,
     input logic [     CACHE_W:0]       load_passes,
-    input logic                        load_streamed,
-    input logic                        rest_beat,
-    input logic                        rest_known
+    input logic                        load_streamed
 );
 
   // committed thresholds never rise from one searched layer to the next
@@ -111,10 +109,6 @@ module hd_rate_chk
   a_cache_in_tile :
   assert property (cache_wr_en[0] |-> !load_streamed &&
                    (CACHE_W + 1)'(cache_wr_index) + (CACHE_W + 1)'(cache_wr_en[1]) < load_passes);
-
-  // every beat of a table's rest has its cache index queued
-  a_rest_known :
-  assert property (rest_beat |-> rest_known);
 
   // ---------------------------------------------------------------------------
   // Sweeps

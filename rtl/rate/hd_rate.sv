@@ -82,9 +82,6 @@ module hd_rate
   logic [        1:0]       cache_wr_en;
   logic [CACHE_W-1:0]       cache_wr_index;
   logic [        1:0][63:0] cache_wr_data;
-  logic                     count_rd_en;
-  logic [BLOCK_W-1:0]       count_rd_k;
-  logic [ PASS_W-1:0]       count_rd_passes;
   logic                     load_req_valid;
   logic [ ADDR_W-1:0]       load_req_addr;
   logic [  LEN_W-1:0]       load_req_bytes;
@@ -109,9 +106,6 @@ module hd_rate
       .cache_wr_en     (cache_wr_en),
       .cache_wr_index  (cache_wr_index),
       .cache_wr_data   (cache_wr_data),
-      .count_rd_en     (count_rd_en),
-      .count_rd_k      (count_rd_k),
-      .count_rd_passes (count_rd_passes),
       .req_valid       (load_req_valid),
       .req_ready       (req_ready && load_busy),
       .req_addr        (load_req_addr),
@@ -549,11 +543,6 @@ module hd_rate
       .passes      (record_passes),
       .bytes       (record_bytes),
       .free        (records_free),
-      .count_write (info_valid),
-      .count_read  (count_rd_en),
-      .count_block (info_valid ? info_k : count_rd_k),
-      .count_passes(info_passes),
-      .count_value (count_rd_passes),
       .offer       (records_offer),
       .drained     (records_drained),
       .fill_valid  (alloc.fill_valid),

@@ -27,10 +27,6 @@ module hd_rate_load
     output logic            [           1:0]       cache_wr_en,
     output logic            [   INDEX_W-1:0]       cache_wr_index,
     output logic            [           1:0][63:0] cache_wr_data,
-    // pass counts read back for the entry requests
-    output logic                                   count_rd_en,
-    output logic            [   BLOCK_W-1:0]       count_rd_k,
-    input  logic            [    PASS_W-1:0]       count_rd_passes,
     // reader
     output logic                                   req_valid,
     input  logic                                   req_ready,
@@ -43,112 +39,153 @@ module hd_rate_load
     input  logic                                   beat_last
 );
 
-  // The head of a table (its summary and first 30 entries) is read as one
-  // burst of up to 16 beats. That saves a burst a block against the eight
-  // bursts that port B keeps open for a client. A head stops at a page end.
-  localparam int unsigned HEAD_BYTES_MAX = 16 * AXI_LEN_MAX;
-  localparam int unsigned HEAD_W = $clog2(HEAD_BYTES_MAX + 1);
-  localparam int unsigned RESTS = 8;
+  // The reader holds eight requests, and port B returns them in order.
+  localparam int unsigned TAGS = 8;
+  localparam int unsigned TAG_W = 1 + INDEX_W;
+  localparam int unsigned REST_W = ADDR_W - 4 + PASS_W + INDEX_W;
+  localparam int unsigned HEAD_BEATS_MAX = AXI_LEN_MAX;
+  localparam int unsigned TIMER_W = 7;
+  // A request holds its place in the reader for the read latency plus its
+  // own beats, so heads of b beats keep a beat a clock while 7b covers the
+  // latency.
+  localparam int unsigned BEAT_SHARE = 7;
 
-  typedef enum logic [2:0] {
+  typedef enum logic {
     ST_IDLE,
-    ST_HEAD,
-    ST_REST_READ,
-    ST_REST_REQ,
-    ST_REST_WAIT
+    ST_LOAD
   } state_e;
 
-  state_e                       state;
+  state_e          state;
   // only the table region of the layout is read here
   /* verilator lint_off UNUSEDSIGNAL */
-  hd_slot_layout_t              layout_q;
-  hd_blk_summary_t              summary;
+  hd_slot_layout_t layout_q;
+  hd_blk_summary_t summary;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [ BLOCK_W:0] issued;
-  logic            [ BLOCK_W:0] received;
-  logic                         summary_next;
-  logic            [  PASS_W:0] head_left;
-  logic            [ADDR_W-1:0] table_addr;
-  logic            [ INDEX_W:0] write_index;
-  logic            [ BLOCK_W:0] request_k;
-  logic                         request_pending;
-  logic            [ INDEX_W:0] block_base;
-  logic            [HEAD_W-1:0] head_bytes;
-  logic            [HEAD_W-1:0] head_bytes_q;
-  logic            [  PASS_W:0] head_entries;
-  logic            [  PASS_W:0] rest_entries;
 
   assign summary = hd_blk_summary_t'(beat_data);
-  assign busy    = state != ST_IDLE;
+  assign busy    = state == ST_LOAD;
+
+  // ---------------------------------------------------------------------------
+  // Head beats from the read latency
+  // ---------------------------------------------------------------------------
+
+  // The latency is timed on the tile's first head, which has no earlier
+  // beat to wait behind. Until it is known, and once the tile is beyond the
+  // cache, a head is the summary alone.
+  logic [TIMER_W-1:0] timer;
+  logic               timing;
+  logic               measured;
+  logic [        4:0] measured_beats;
+  logic [        4:0] sized_beats;
+  logic [        4:0] head_beats;
+
+  always_comb begin
+    sized_beats = 5'd1;
+    for (int b = 1; b < int'(HEAD_BEATS_MAX); b++) begin
+      if (32'(timer) > 32'(BEAT_SHARE * b)) begin
+        sized_beats = 5'(b + 1);
+      end
+    end
+  end
+
+  assign head_beats = (measured && !streamed) ? measured_beats : 5'd1;
 
   // ---------------------------------------------------------------------------
   // Head length
   // ---------------------------------------------------------------------------
 
-  logic [12:0] page_left;
+  logic [ BLOCK_W:0] issued;
+  logic [ADDR_W-1:0] head_addr;
+  logic [      12:0] page_left;
+  logic [       8:0] head_bytes;
+  logic [       4:0] head_entries;
 
-  assign page_left = 13'h1000 - 13'(table_addr[11:0]);
+  assign page_left = 13'h1000 - 13'(head_addr[11:0]);
 
   always_comb begin
-    head_bytes = HEAD_W'(HEAD_BYTES_MAX);
+    head_bytes = 9'(head_beats) << 4;
     if (layout_q.table_stride < 24'(head_bytes)) begin
-      head_bytes = HEAD_W'(layout_q.table_stride);
+      head_bytes = 9'(layout_q.table_stride);
     end
     if (page_left < 13'(head_bytes)) begin
-      head_bytes = HEAD_W'(page_left);
+      head_bytes = 9'(page_left);
     end
   end
 
-  assign head_entries = (PASS_W + 1)'(head_bytes_q >> 3) - (PASS_W + 1)'(2);
-  assign rest_entries = (PASS_W + 1)'(count_rd_passes) - head_entries;
+  assign head_entries = 5'((head_bytes >> 3) - 9'd2);
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
 
-  logic             head_beat;
-  logic             rest_beat;
-  logic             rest_room;
-  logic             rest_push;
-  logic             rest_valid;
-  logic [INDEX_W:0] rest_base;
-  logic             rest_wanted;
+  // A block's rest goes out ahead of further heads, so no head is issued
+  // while a rest waits. Every rest waiting then comes from a head in flight,
+  // and the queue of eight never refuses one.
+  logic               rest_push;
+  logic [ REST_W-1:0] rest_in;
+  // checked by the bound checker: a rest is never refused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               rest_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               rest_valid;
+  logic [ REST_W-1:0] rest_out;
+  logic [ ADDR_W-5:0] rest_line;
+  logic [ PASS_W-1:0] rest_entries;
+  logic [INDEX_W-1:0] rest_index;
+  logic               tag_room;
+  logic               tag_valid;
+  logic [  TAG_W-1:0] tag_in;
+  logic [  TAG_W-1:0] tag_out;
+  logic               tag_rest;
+  logic [INDEX_W-1:0] tag_value;
+  logic               head_wanted;
+  logic               req_fire;
+  logic               head_fire;
+  logic               beat_take;
+  logic               beat_first;
 
-  assign rest_wanted = request_pending && !rest_entries[PASS_W] && rest_entries != '0;
+  assign {rest_line, rest_entries, rest_index} = rest_out;
+  assign {tag_rest, tag_value} = tag_out;
 
-  always_comb begin
-    req_valid = 1'b0;
-    req_addr  = table_addr;
-    req_bytes = LEN_W'(head_bytes);
-    if (state == ST_HEAD) begin
-      req_valid = issued != (BLOCK_W + 1)'(layout_q.blocks);
-    end else if (state == ST_REST_REQ) begin
-      req_valid = rest_wanted && rest_room;
-      req_addr  = table_addr + ADDR_W'(head_bytes_q);
-      req_bytes = LEN_W'(rest_entries) << 3;
-    end
-  end
+  assign head_wanted = busy && issued != (BLOCK_W + 1)'(layout_q.blocks) && !rest_valid;
+  assign req_valid = (rest_valid || head_wanted) && tag_room;
+  assign req_addr = rest_valid ? {rest_line, 4'd0} : head_addr;
+  assign req_bytes = rest_valid ? LEN_W'(rest_entries) << 3 : LEN_W'(head_bytes);
+  assign req_fire = req_valid && req_ready;
+  assign head_fire = req_fire && !rest_valid;
+  assign tag_in = rest_valid ? {1'b1, rest_index} : {1'b0, INDEX_W'(head_entries)};
 
-  assign count_rd_en = state == ST_REST_READ;
-  assign count_rd_k  = request_k[BLOCK_W-1:0];
-  assign beat_ready  = state != ST_IDLE;
-  assign rest_push   = state == ST_REST_REQ && req_valid && req_ready;
-
-  // cache index of each rest, in request order
   /* verilator lint_off PINCONNECTEMPTY */
   hd_fifo #(
-      .WIDTH(INDEX_W + 1),
-      .DEPTH(RESTS)
+      .WIDTH(REST_W),
+      .DEPTH(TAGS)
   ) u_rests (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
       .in_valid (rest_push),
       .in_ready (rest_room),
-      .in_data  (block_base + INDEX_W'(head_entries)),
+      .in_data  (rest_in),
       .out_valid(rest_valid),
-      .out_ready(rest_beat && beat_last),
-      .out_data (rest_base),
+      .out_ready(req_fire),
+      .out_data (rest_out),
+      .count    ()
+  );
+
+  // kind and cache index of every request in flight, in request order
+  hd_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(TAGS)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (req_fire),
+      .in_ready (tag_room),
+      .in_data  (tag_in),
+      .out_valid(tag_valid),
+      .out_ready(beat_take && beat_last),
+      .out_data (tag_out),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -157,32 +194,60 @@ module hd_rate_load
   // Summaries
   // ---------------------------------------------------------------------------
 
-  assign head_beat        = state == ST_HEAD && beat_valid;
-  assign rest_beat        = state inside {ST_REST_READ, ST_REST_REQ, ST_REST_WAIT} && beat_valid;
-  assign info_valid       = head_beat && summary_next;
-  assign info_k           = received[BLOCK_W-1:0];
-  assign info_passes      = summary.passes;
+  logic [       BLOCK_W:0] received;
+  logic [      ADDR_W-1:0] table_addr;
+  logic                    summary_beat;
+  logic [INDEX_W+PASS_W:0] sum_next;
+  logic                    over;
+  logic [        PASS_W:0] head_held;
+  logic [        PASS_W:0] head_lines;
+
+  assign beat_ready = busy;
+  assign beat_take = beat_valid && beat_ready;
+  assign summary_beat = beat_take && !tag_rest && beat_first;
+
+  assign sum_next = (INDEX_W + PASS_W + 1)'(total_passes) + (INDEX_W + PASS_W + 1)'(summary.passes);
+  assign over = sum_next > (INDEX_W + PASS_W + 1)'(ENTRIES);
+  assign head_held = (PASS_W + 1)'(tag_value[4:0]);
+  assign head_lines = (head_held + (PASS_W + 1)'(2)) >> 1;
+
+  assign info_valid = summary_beat;
+  assign info_k = received[BLOCK_W-1:0];
+  assign info_passes = summary.passes;
   assign info_zero_planes = PLANE_W'(summary.zero_planes);
-  assign info_base        = total_passes;
+  assign info_base = total_passes;
+
+  // The rest starts after the head's own bytes and ends at the block's last
+  // entry.
+  assign rest_push = summary_beat && !streamed && !over &&
+                     (PASS_W + 1)'(summary.passes) > head_held;
+  assign rest_in = {
+    table_addr[ADDR_W-1:4] + (ADDR_W - 4)'(head_lines),
+    summary.passes - PASS_W'(head_held),
+    total_passes[INDEX_W-1:0] + INDEX_W'(head_held)
+  };
 
   // ---------------------------------------------------------------------------
   // Pass entries, two a beat
   // ---------------------------------------------------------------------------
 
-  // Head beats past a block's own passes hold no entry and are not written.
-  logic [INDEX_W:0] rest_index;
-  logic             rest_first;
+  // Head beats past a block's own passes hold no entry and are not written,
+  // and no entry is written once the tile is beyond the cache.
+  logic [INDEX_W-1:0] entry_index;
+  logic [INDEX_W-1:0] write_index;
+  logic [   PASS_W:0] head_left;
+
+  assign write_index    = (tag_rest && beat_first) ? tag_value : entry_index;
+  assign cache_wr_index = write_index;
+  assign cache_wr_data  = {beat_data[127:64], beat_data[63:0]};
 
   always_comb begin
-    cache_wr_en    = '0;
-    cache_wr_index = write_index[INDEX_W-1:0];
-    cache_wr_data  = {beat_data[127:64], beat_data[63:0]};
-    if (head_beat && !summary_next) begin
+    cache_wr_en = '0;
+    if (beat_take && !streamed && !beat_first && !tag_rest) begin
       cache_wr_en[0] = head_left != '0;
       cache_wr_en[1] = head_left > (PASS_W + 1)'(1);
     end
-    if (rest_beat) begin
-      cache_wr_index = rest_first ? rest_base[INDEX_W-1:0] : rest_index[INDEX_W-1:0];
+    if (beat_take && !streamed && tag_rest) begin
       cache_wr_en[0] = 1'b1;
       cache_wr_en[1] = beat_count > 5'd8;
     end
@@ -192,123 +257,93 @@ module hd_rate_load
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  logic [INDEX_W+PASS_W:0] sum_next;
-  logic                    over;
-
-  assign sum_next = (INDEX_W + PASS_W + 1)'(total_passes) + (INDEX_W + PASS_W + 1)'(summary.passes);
-  assign over = sum_next > (INDEX_W + PASS_W + 1)'(ENTRIES);
-
+  // The running pass total saturates one above the cache, which is enough
+  // to choose streaming.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      state           <= ST_IDLE;
-      layout_q        <= '0;
-      issued          <= '0;
-      received        <= '0;
-      summary_next    <= 1'b1;
-      head_left       <= '0;
-      table_addr      <= '0;
-      write_index     <= '0;
-      request_k       <= '0;
-      request_pending <= 1'b0;
-      block_base      <= '0;
-      head_bytes_q    <= '0;
-      total_passes    <= '0;
-      streamed        <= 1'b0;
+      state        <= ST_IDLE;
+      layout_q     <= '0;
+      issued       <= '0;
+      head_addr    <= '0;
+      received     <= '0;
+      table_addr   <= '0;
+      beat_first   <= 1'b1;
+      entry_index  <= '0;
+      head_left    <= '0;
+      total_passes <= '0;
+      streamed     <= 1'b0;
     end else begin
-      case (state)
-        ST_IDLE: begin
-          if (start) begin
-            layout_q        <= layout;
-            issued          <= '0;
-            received        <= '0;
-            summary_next    <= 1'b1;
-            head_left       <= '0;
-            table_addr      <= layout.table_base;
-            write_index     <= '0;
-            request_k       <= '0;
-            request_pending <= 1'b0;
-            block_base      <= '0;
-            total_passes    <= '0;
-            streamed        <= 1'b0;
-            state           <= ST_HEAD;
-          end
+      if (state == ST_IDLE) begin
+        if (start) begin
+          layout_q     <= layout;
+          issued       <= '0;
+          head_addr    <= layout.table_base;
+          received     <= '0;
+          table_addr   <= layout.table_base;
+          beat_first   <= 1'b1;
+          entry_index  <= '0;
+          head_left    <= '0;
+          total_passes <= '0;
+          streamed     <= 1'b0;
+          state        <= ST_LOAD;
+        end
+      end else begin
+        if (head_fire) begin
+          issued    <= issued + 1'b1;
+          head_addr <= head_addr + ADDR_W'(layout_q.table_stride);
         end
 
-        // The running pass total saturates one above the cache, which is
-        // enough to choose streaming. Once it does, no entry is written.
-        ST_HEAD: begin
-          if (req_valid && req_ready) begin
-            issued     <= issued + 1'b1;
-            table_addr <= table_addr + ADDR_W'(layout_q.table_stride);
-          end
-          if (beat_valid) begin
-            summary_next <= beat_last;
-            if (summary_next) begin
-              write_index <= total_passes;
-              head_left   <= (streamed || over) ? '0 : (PASS_W + 1)'(summary.passes);
-              if (over) begin
-                total_passes <= (INDEX_W + 1)'(ENTRIES) + 1'b1;
-                streamed     <= 1'b1;
-              end else begin
-                total_passes <= (INDEX_W + 1)'(sum_next);
-              end
-            end else begin
-              write_index <= write_index + (INDEX_W + 1)'(2);
-              head_left   <= (head_left > (PASS_W + 1)'(2)) ? head_left - (PASS_W + 1)'(2) : '0;
-            end
-            if (beat_last) begin
-              received <= received + 1'b1;
-              if (received + 1'b1 == (BLOCK_W + 1)'(layout_q.blocks)) begin
-                table_addr <= layout_q.table_base;
-                state      <= (streamed || (summary_next && over)) ? ST_IDLE : ST_REST_READ;
-              end
-            end
-          end
-          if (layout_q.blocks == '0) begin
-            state <= ST_IDLE;
-          end
+        if (beat_take) begin
+          beat_first  <= beat_last;
+          entry_index <= write_index + INDEX_W'(2);
+          head_left   <= (head_left > (PASS_W + 1)'(2)) ? head_left - (PASS_W + 1)'(2) : '0;
         end
 
-        // pass count and head length of the next block, a clock before its
-        // rest is asked for
-        ST_REST_READ: begin
-          head_bytes_q <= head_bytes;
-          if (request_k == (BLOCK_W + 1)'(layout_q.blocks)) begin
-            state <= ST_REST_WAIT;
+        if (summary_beat) begin
+          received    <= received + 1'b1;
+          table_addr  <= table_addr + ADDR_W'(layout_q.table_stride);
+          entry_index <= total_passes[INDEX_W-1:0];
+          head_left   <= (streamed || over) ? '0 : (PASS_W + 1)'(summary.passes);
+          if (over) begin
+            total_passes <= (INDEX_W + 1)'(ENTRIES) + 1'b1;
+            streamed     <= 1'b1;
           end else begin
-            request_pending <= 1'b1;
-            state           <= ST_REST_REQ;
+            total_passes <= (INDEX_W + 1)'(sum_next);
           end
         end
 
-        ST_REST_REQ: begin
-          if (!rest_wanted || (rest_room && req_ready)) begin
-            request_pending <= 1'b0;
-            block_base      <= block_base + (INDEX_W + 1)'(count_rd_passes);
-            request_k       <= request_k + 1'b1;
-            table_addr      <= table_addr + ADDR_W'(layout_q.table_stride);
-            state           <= ST_REST_READ;
-          end
+        if (received == (BLOCK_W + 1)'(layout_q.blocks) && !tag_valid && !rest_valid) begin
+          state <= ST_IDLE;
         end
-
-        ST_REST_WAIT: begin
-          if (!rest_valid) begin
-            state <= ST_IDLE;
-          end
-        end
-
-        default: state <= ST_IDLE;
-      endcase
+      end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Latency of the first head
+  // ---------------------------------------------------------------------------
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      rest_index <= '0;
-      rest_first <= 1'b1;
-    end else if (rest_beat) begin
-      rest_index <= (rest_first ? rest_base : rest_index) + (INDEX_W + 1)'(2);
-      rest_first <= beat_last;
+      timer          <= '0;
+      timing         <= 1'b0;
+      measured       <= 1'b0;
+      measured_beats <= 5'd1;
+    end else begin
+      if (state == ST_IDLE && start) begin
+        timing   <= 1'b0;
+        measured <= 1'b0;
+      end else if (head_fire && issued == '0) begin
+        timer  <= TIMER_W'(1);
+        timing <= 1'b1;
+      end else if (timing && !measured) begin
+        if (beat_take) begin
+          measured       <= 1'b1;
+          measured_beats <= sized_beats;
+        end else if (timer != '1) begin
+          timer <= timer + 1'b1;
+        end
+      end
     end
   end
 

@@ -20,12 +20,6 @@ module hd_rate_records
     input  logic [  LEN_W-1:0] bytes,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [  BLOCK_W:0] free,
-    // pass counts of the loader, kept here while no record is held
-    input  logic               count_write,
-    input  logic               count_read,
-    input  logic [BLOCK_W-1:0] count_block,
-    input  logic [ PASS_W-1:0] count_passes,
-    output logic [ PASS_W-1:0] count_value,
     // offer to hd_t2
     input  logic               offer,
     output logic               drained,
@@ -64,39 +58,20 @@ module hd_rate_records
   end
 
   // The commit sweep writes every record before the offer reads the first,
-  // so one port serves both. The loader's pass counts use the port before
-  // the first layer, while no record is held.
-  logic                   port_en;
-  logic                   port_we;
-  logic [   RECORD_W-1:0] port_addr;
-  logic [RECORD_BITS-1:0] port_wdata;
-
-  always_comb begin
-    port_en    = read || held || count_write || count_read;
-    port_we    = held || count_write;
-    port_addr  = held ? written[RECORD_W-1:0] : offered[RECORD_W-1:0];
-    port_wdata = held_record;
-    if (count_write || count_read) begin
-      port_addr  = RECORD_W'(count_block);
-      port_wdata = RECORD_BITS'(count_passes) << STORED_LEN_W;
-    end
-  end
-
+  // so one port serves both.
   hd_ram_1p #(
       .WIDTH (RECORD_BITS),
       .DEPTH (RECORDS),
       .MASKED(1'b0)
   ) u_records (
       .clk  (clk),
-      .en   (port_en),
-      .we   (port_we),
-      .addr (port_addr),
-      .wdata(port_wdata),
+      .en   (read || held),
+      .we   (held),
+      .addr (held ? written[RECORD_W-1:0] : offered[RECORD_W-1:0]),
+      .wdata(held_record),
       .wmask('1),
       .rdata(record)
   );
-
-  assign count_value = fill_passes;
 
   assign free        = (BLOCK_W + 1)'(RECORDS) - (BLOCK_W + 1)'(written);
   assign drained     = offered == written && !have && !held;

@@ -59,6 +59,7 @@ rtl/chk/hd_rate_slots_chk.sv
 rtl/chk/hd_t2_bind.sv
 rtl/chk/hd_rate_chk.sv
 rtl/chk/hd_rate_perf_chk.sv
+rtl/chk/hd_rate_load_chk.sv
 rtl/chk/hd_rate_bind.sv
 rtl/chk/hd_t2_fill_bind.sv
 rtl/chk/hd_state_bind.sv
