@@ -62,26 +62,59 @@ every pass. The modules of the stage are listed below.
 1.1 Loading
 -----------
 
-The loader reads the head of every block's pass table, the summary and
-the first 30 entries, as one burst of up to 16 beats that stops at a 4 KB
-page end. It keeps the pass count, the zero bit-planes and the block's
-first index in the pass cache in its block record, and writes the head's
-entries into the cache, two a beat. After the last head it asks for the
-rest of each table, and the cache index of every rest waits in a queue of
-eight in request order. A tile of more than 8,192 passes writes no entry,
-and each window is then read from the tile slot when it is needed, at two
-passes a beat.
+The loader reads every block's pass table in block order. A table is read
+as a head, which starts with the block's summary, and, when the block has
+more passes than the head holds, a rest of exactly the remaining entries.
+The summary gives the pass count, the zero bit-planes and the block's first
+index in the pass cache, which go to the block record. The entries of the
+head and the rest are written into the cache, two a beat, and no entry is
+written past the block's own passes.
+
+A block's rest is asked for in the clock after its summary arrives, ahead
+of any further head, so no table waits on the heads of later blocks. Port B
+returns the stage's reads in order, and a queue of eight tags in request
+order tells each beat whether it belongs to a head or a rest and gives a
+rest's cache index. The stage's reader holds eight requests, which bounds
+both the tags and the rests waiting to be asked for.
+
+A head is as long as the read latency needs. The tile's first head is the
+summary alone, and the clocks from its request to its first beat, counted
+at the loader, set the length of every head asked for after that beat, as
+listed below. Heads asked for before it are also the summary alone. A
+request holds one of the reader's eight places for the latency and its own
+beats, so heads of b beats keep up a beat a clock while 7b covers the
+latency, and a small block at short latency does not pay for entries that it
+does not have. A head stops at the table stride and at a 4 KB page end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clocks to the first beat
+     - Head beats
+     - Entries in a head
+   * - 1 to 7
+     - 1
+     - 0
+   * - 7b - 6 to 7b
+     - b, from 2 to 15
+     - 2b - 2
+   * - 106 or more
+     - 16
+     - 30
+
+Once the running pass total of a tile exceeds 8,192, the tile is beyond the
+cache. No further entry is written, rests already asked for are read but
+not written, and later heads are the summary alone. Each window of such a
+tile is read from the tile slot when it is needed, at two passes a beat.
 
 The stage's port B reader keeps 256 beats in a two-port memory and issues
 a burst only with room for all of it. Port B keeps at most eight bursts of
 a client open, so at one beat a clock the load covers a read latency of up
-to about 110 clocks on bursts of 16 beats. A shorter burst carries fewer
-beats in the same time, which is why the summary comes in one burst with
-the first entries. A window whose scan stops
-early is dropped, and the next window is asked for at once, while the rest
-of the dropped one still arrives. ``hd_rate_port`` counts the streamed
-windows up to their last beats, so a cut byte is asked for only after
-them. The walker then clears the coder's tag trees and sends the zero
+to about 110 clocks on bursts of 16 beats. A streamed window whose scan
+stops early is dropped, and the next window is asked for at once, while
+the rest of the dropped one still arrives. ``hd_rate_port`` counts the
+streamed windows up to their last beats, so a cut byte is asked for only
+after them. The walker then clears the coder's tag trees and sends the zero
 bit-planes of every block as committed state.
 
 1.2 Block state
