@@ -41,7 +41,19 @@ bind hd_rate hd_rate_chk u_chk (
     .load_passes   (total_passes),
     .load_streamed (streamed),
     .rest_beat     (u_load.rest_beat),
-    .rest_known    (u_load.rest_valid)
+    .rest_known    (u_load.rest_valid),
+    .load_start    (load_start),
+    .load_busy     (load_busy),
+    .info_valid    (info_valid),
+    .info_k        (info_k),
+    .blocks        (layout_q.blocks),
+    .walk_tile     (walk_tile),
+    .walk_busy     (walk_busy),
+    .walk_valid    (walk_bus.valid),
+    .walk_ready    (walk_bus.ready),
+    .walk_op       (walk_bus.op),
+    .walk_block    (walk_bus.block),
+    .ctrl_start    (ctrl_start)
 );
 
 // clocks of the stage by step, one PERF line a tile
@@ -58,6 +70,8 @@ bind hd_rate hd_rate_perf_chk u_perf_chk (
     .sweep_go     (sweep_go),
     .impossible   (impossible),
     .fallback     (fallback),
+    .setup        (tile_start),
+    .load_busy    (load_busy),
     .sweep_running(sweep_running),
     .walk_busy    (walk_busy),
     .walk_state   (u_walk.state),

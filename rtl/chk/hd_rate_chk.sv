@@ -5,46 +5,59 @@
 
 module hd_rate_chk
   import hd_pkg::*;
+  import hd_t2_pkg::*;
   import hd_rate_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        flush,
-    input logic                        arvalid,
-    input logic                        arready,
-    input logic [    ADDR_W-1:0]       araddr,
-    input logic [           7:0]       arlen,
-    input logic                        rvalid,
-    input logic                        rready,
-    input logic                        beats_ready,
-    input logic                        alloc_valid,
-    input logic                        alloc_ready,
-    input logic                        fill_valid,
-    input logic                        fill_ready,
-    input logic [          43:0]       fill_record,
-    input logic                        done_valid,
-    input logic                        done_ready,
-    input logic                        contrib_valid,
-    input logic                        contrib_ready,
-    input logic                        sweep_go,
-    input logic                        sweep_running,
-    input logic                        packet_valid,
-    input logic                        pending_ready,
-    input logic                        searching,
-    input logic [          16:0]       lo,
-    input logic [          16:0]       hi,
-    input logic [           1:0]       role_hi,
-    input logic [           1:0]       role_lo,
-    input logic [           1:0]       role_trial,
-    input logic [LAYERS_MAX-1:0]       searched,
-    input logic [LAYERS_MAX-1:0][16:0] threshold,
-    input logic [           1:0]       cache_wr_en,
-    input logic [           1:0][63:0] cache_wr_data,
-    input logic [   CACHE_W-1:0]       cache_wr_index,
-    input logic [     CACHE_W:0]       load_passes,
-    input logic                        load_streamed,
-    input logic                        rest_beat,
-    input logic                        rest_known
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                flush,
+    input logic                                arvalid,
+    input logic                                arready,
+    input logic         [    ADDR_W-1:0]       araddr,
+    input logic         [           7:0]       arlen,
+    input logic                                rvalid,
+    input logic                                rready,
+    input logic                                beats_ready,
+    input logic                                alloc_valid,
+    input logic                                alloc_ready,
+    input logic                                fill_valid,
+    input logic                                fill_ready,
+    input logic         [          43:0]       fill_record,
+    input logic                                done_valid,
+    input logic                                done_ready,
+    input logic                                contrib_valid,
+    input logic                                contrib_ready,
+    input logic                                sweep_go,
+    input logic                                sweep_running,
+    input logic                                packet_valid,
+    input logic                                pending_ready,
+    input logic                                searching,
+    input logic         [          16:0]       lo,
+    input logic         [          16:0]       hi,
+    input logic         [           1:0]       role_hi,
+    input logic         [           1:0]       role_lo,
+    input logic         [           1:0]       role_trial,
+    input logic         [LAYERS_MAX-1:0]       searched,
+    input logic         [LAYERS_MAX-1:0][16:0] threshold,
+    input logic         [           1:0]       cache_wr_en,
+    input logic         [           1:0][63:0] cache_wr_data,
+    input logic         [   CACHE_W-1:0]       cache_wr_index,
+    input logic         [     CACHE_W:0]       load_passes,
+    input logic                                load_streamed,
+    input logic                                rest_beat,
+    input logic                                rest_known,
+    input logic                                load_start,
+    input logic                                load_busy,
+    input logic                                info_valid,
+    input logic         [   BLOCK_W-1:0]       info_k,
+    input logic         [     BLOCK_W:0]       blocks,
+    input logic                                walk_tile,
+    input logic                                walk_busy,
+    input logic                                walk_valid,
+    input logic                                walk_ready,
+    input hd_coder_op_e                        walk_op,
+    input logic         [   BLOCK_W-1:0]       walk_block,
+    input logic                                ctrl_start
 );
 
   // committed thresholds never rise from one searched layer to the next
@@ -115,6 +128,62 @@ module hd_rate_chk
   // every beat of a table's rest has its cache index queued
   a_rest_known :
   assert property (rest_beat |-> rest_known);
+
+  // ---------------------------------------------------------------------------
+  // Layout walk beside the load
+  // ---------------------------------------------------------------------------
+
+  logic [BLOCKS_MAX-1:0] summary_written;
+  logic [     BLOCK_W:0] summaries;
+  logic                  layout_open;
+  logic                  layout_ran;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      summary_written <= '0;
+      summaries       <= '0;
+      layout_open     <= 1'b0;
+      layout_ran      <= 1'b0;
+    end else begin
+      if (load_start) begin
+        summary_written <= '0;
+        summaries       <= '0;
+      end
+      if (info_valid) begin
+        summary_written[info_k] <= 1'b1;
+        summaries               <= summaries + 1'b1;
+      end
+      if (walk_tile) begin
+        layout_open <= 1'b1;
+        layout_ran  <= 1'b0;
+      end else if (layout_open && walk_busy) begin
+        layout_ran <= 1'b1;
+      end
+      if (ctrl_start) begin
+        layout_open <= 1'b0;
+      end
+    end
+  end
+
+  // summaries come in block order
+  a_summary_order :
+  assert property (info_valid |-> (BLOCK_W + 1)'(info_k) == summaries);
+
+  // A layout operation reads the block's record, so its summary must have
+  // been written in an earlier clock.
+  a_layout_summary :
+  assert property (walk_valid && walk_ready && walk_op == COP_LAYOUT |->
+                   summary_written[walk_block]);
+
+  // the layer sequence starts once the load and the layout walk have ended
+  a_start_loaded :
+  assert property (ctrl_start |-> !load_busy && summaries == blocks);
+  a_start_laid_out :
+  assert property (ctrl_start |-> layout_open && layout_ran && !walk_busy);
+
+  // a layout operation waited for its summary
+  c_layout_waits :
+  cover property (load_busy && walk_op == COP_LAYOUT && !walk_valid && !summary_written[walk_block]);
 
   // ---------------------------------------------------------------------------
   // Sweeps

@@ -20,6 +20,9 @@ module hd_rate_perf_chk
     input logic                      sweep_go,
     input logic                      impossible,
     input logic                      fallback,
+    // the tile's set-up: the load and the layout walk beside it
+    input logic                      setup,
+    input logic                      load_busy,
     // clock causes of a sweep
     input logic                      sweep_running,
     input logic                      walk_busy,
@@ -111,6 +114,9 @@ module hd_rate_perf_chk
   longint unsigned       fill2_trials;
   longint unsigned       fallbacks;
   longint unsigned       sweeps;
+  longint unsigned       setup_clocks;
+  longint unsigned       load_clocks;
+  longint unsigned       layout_clocks;
   logic                  active;
 
   // clocks of the layer in hand by step, one line as its commit sweep ends
@@ -131,11 +137,14 @@ module hd_rate_perf_chk
       if (!rst_n) tiles <= 0;
     end else begin
       if (job_valid && job_ready) begin
-        active       <= 1'b1;
-        total        <= 0;
-        fill2_trials <= 0;
-        fallbacks    <= 0;
-        sweeps       <= 0;
+        active        <= 1'b1;
+        total         <= 0;
+        fill2_trials  <= 0;
+        fallbacks     <= 0;
+        sweeps        <= 0;
+        setup_clocks  <= 0;
+        load_clocks   <= 0;
+        layout_clocks <= 0;
         for (int i = 0; i < 8; i++) by_step[i] <= 0;
         for (int i = 0; i < 8; i++) step_sweeps[i] <= 0;
         for (int i = 0; i < 8; i++) begin
@@ -155,6 +164,9 @@ module hd_rate_perf_chk
         if (sweep_go) sweeps <= sweeps + 1;
         if (sweep_go && step == STEP_FILL2) fill2_trials <= fill2_trials + 1;
         if (fallback) fallbacks <= fallbacks + 1;
+        if (setup) setup_clocks <= setup_clocks + 1;
+        if (setup && load_busy) load_clocks <= load_clocks + 1;
+        if (setup && walk_busy) layout_clocks <= layout_clocks + 1;
         step_q  <= step;
         layer_q <= layer;
         if (layer_end) begin
@@ -179,11 +191,11 @@ module hd_rate_perf_chk
       if (active && done_valid && done_ready) begin
         active <= 1'b0;
         $display(
-            "PERF rate tile=%0d clocks=%0d load=%0d prepare=%0d base=%0d bisection=%0d fill1=%0d fill2=%0d fill2_trials=%0d commit=%0d sweeps=%0d fallbacks=%0d impossible=%0d",
+            "PERF rate tile=%0d clocks=%0d load=%0d prepare=%0d base=%0d bisection=%0d fill1=%0d fill2=%0d fill2_trials=%0d commit=%0d sweeps=%0d fallbacks=%0d impossible=%0d setup=%0d tables=%0d layout=%0d",
             tiles, total + 1, by_step[int'(STEP_IDLE)], by_step[int'(STEP_PREPARE)],
             by_step[int'(STEP_BASE)], by_step[int'(STEP_SEARCH)], by_step[int'(STEP_FILL1)],
             by_step[int'(STEP_FILL2)], fill2_trials, by_step[int'(STEP_COMMIT)], sweeps, fallbacks,
-            impossible);
+            impossible, setup_clocks, load_clocks, layout_clocks);
         for (int i = int'(STEP_PREPARE); i <= int'(STEP_COMMIT); i++) begin
           $display(
               "PERF rate_cause tile=%0d step=%0s clocks=%0d sweeps=%0d block=%0d band=%0d packet=%0d window=%0d stall=%0d queue=%0d setup=%0d drain=%0d between=%0d",

@@ -173,6 +173,8 @@ module hd_rate
       .job         (job_q),
       .tile_start  (walk_tile),
       .layer_start (sweep_go),
+      .info_valid  (info_valid),
+      .info_k      (info_k),
       .layer       (walk_layer),
       .one_packet  (one_packet),
       .progression (commit),

@@ -51,7 +51,6 @@ module hd_rate_job
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_LOAD,
-    ST_LAYOUT,
     ST_ALLOCATE,
     ST_PARTS,
     ST_RECORDS,
@@ -91,9 +90,11 @@ module hd_rate_job
   logic              walk_seen;
   logic [PART_W-1:0] bin_scan;
 
+  // The walk's geometry, node clear and layout start with the load, and the
+  // layer sequence waits for both.
   assign load_start = state == ST_LOAD && !load_seen;
-  assign walk_tile  = state == ST_LAYOUT && !walk_busy && !walk_started;
-  assign ctrl_start = state == ST_LAYOUT && walk_seen && !walk_busy;
+  assign walk_tile  = state == ST_LOAD && !walk_busy && !walk_started;
+  assign ctrl_start = state == ST_LOAD && load_seen && !load_busy && walk_seen && !walk_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -128,16 +129,9 @@ module hd_rate_job
           end
         end
 
+        // pass tables, tag-tree clear and zero bit-planes of the tile
         ST_LOAD: begin
           load_seen <= 1'b1;
-          if (!load_busy && load_seen) begin
-            streamed_q <= streamed;
-            state <= ST_LAYOUT;
-          end
-        end
-
-        // tag-tree clear and zero bit-planes of the tile
-        ST_LAYOUT: begin
           if (walk_go) begin
             walk_started <= 1'b1;
           end
@@ -145,7 +139,8 @@ module hd_rate_job
             walk_seen <= 1'b1;
           end
           if (ctrl_start) begin
-            state <= ST_ALLOCATE;
+            streamed_q <= streamed;
+            state      <= ST_ALLOCATE;
           end
         end
 

@@ -8,34 +8,37 @@ module hd_rate_walk
   import hd_t2_pkg::*;
   import hd_rate_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           flush,
-    input  hd_job_t                        job,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            flush,
+    input  hd_job_t                         job,
     // tile start: node clear and zero bit-planes, then the packets of a layer
-    input  logic                           tile_start,
-    input  logic                           layer_start,
-    input  logic              [       3:0] layer,
-    input  logic                           one_packet,
+    input  logic                            tile_start,
+    input  logic                            layer_start,
+    // block summaries written to their records, in block order
+    input  logic                            info_valid,
+    input  logic              [BLOCK_W-1:0] info_k,
+    input  logic              [        3:0] layer,
+    input  logic                            one_packet,
     // the commit sweep walks the job's order, so its fill records come in
     // the order of hd_t2's walk
-    input  logic                           progression,
-    input  logic                           resume,
-    output logic                           busy,
-    output logic                           parked,
+    input  logic                            progression,
+    input  logic                            resume,
+    output logic                            busy,
+    output logic                            parked,
     // the marked packet has a new contribution
-    input  logic                           nonempty,
+    input  logic                            nonempty,
     // a fill trial's block has been marked
-    input  logic                           found,
-    input  logic                           coder_idle,
-    output hd_rate_run_e                   run,
-           hd_t2_walk_if.iter              walk,
+    input  logic                            found,
+    input  logic                            coder_idle,
+    output hd_rate_run_e                    run,
+           hd_t2_walk_if.iter               walk,
     // packet in hand
-    output logic              [       4:0] packet_layer,
-    output logic              [PART_W-1:0] packet_bin,
-    output logic              [      15:0] packet,
+    output logic              [        4:0] packet_layer,
+    output logic              [ PART_W-1:0] packet_bin,
+    output logic              [       15:0] packet,
     // blocks of the packet in hand
-    output logic              [ BLOCK_W:0] packet_blocks
+    output logic              [  BLOCK_W:0] packet_blocks
 );
 
   hd_rate_walk_state_e        state;
@@ -315,6 +318,30 @@ module hd_rate_walk
                            redo || (state == WALK_TRIAL && walk.ready);
 
   // ---------------------------------------------------------------------------
+  // Summaries of the tile
+  // ---------------------------------------------------------------------------
+
+  // The layout walk runs while the tables load. A layout operation reads the
+  // block's zero bit-planes from its record, so it is held until the
+  // summary was written in an earlier clock. The record banks do not pass a
+  // write to a read in the same clock.
+  logic [BLOCK_W:0] summarized;
+  logic             summary_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      summarized <= '0;
+    end else if (state == WALK_IDLE && tile_start) begin
+      summarized <= '0;
+    end else if (info_valid) begin
+      summarized <= (BLOCK_W + 1)'(info_k) + 1'b1;
+    end
+  end
+
+  assign summary_wait = state == WALK_LAYOUT_WALK && inner.op == COP_LAYOUT &&
+                        (BLOCK_W + 1)'(inner.block) >= summarized;
+
+  // ---------------------------------------------------------------------------
   // Operations
   // ---------------------------------------------------------------------------
 
@@ -333,12 +360,12 @@ module hd_rate_walk
                        !progression;
   assign cn_start = (state == WALK_CLEAR && walk.ready) || prime ||
                     (state == WALK_IDLE && layer_start && !resuming && !tile_start && !take_primed);
-  assign walk.valid = walking ? inner.valid :
+  assign walk.valid = walking ? inner.valid && !summary_wait :
                       (state inside {WALK_CLEAR, WALK_OPEN, WALK_CLOSE, WALK_TRIAL});
   assign walk.op     = walking ? inner.op :
                        (state == WALK_CLEAR) ? COP_CLEAR : (state == WALK_OPEN) ? COP_OPEN :
                        (state == WALK_TRIAL) ? COP_TRIAL : COP_CLOSE;
-  assign inner.ready = walking && walk.ready;
+  assign inner.ready = walking && walk.ready && !summary_wait;
   // Only packets of the layer in hand are walked, and the iterator may run
   // ahead of the packet in hand.
   assign packet_layer = 5'(layer);
