@@ -6,12 +6,13 @@ Hoddesdon-J2K Rate Stage Unit
 =============
 
 ``hd_rate`` takes a tile when ``hd_ctrl`` offers ``job_rate`` after the
-tile's last block has retired. It loads the tile's pass tables once, then
-allocates the layers in order. Every size it compares with a budget is the
-exact byte count of a dry run of the packet header coder of ``hd_t2``
-(``hd_t2_coder``, with its own node memories), fed one code-block
-contribution a clock from the rate stage's block state. The rules are those
-of the encoder specification, section 10.
+tile's last block has retired. It loads the tile's pass tables once and
+lays out the tile's tag trees while they load, then allocates the layers
+in order. Every size it compares with a budget is the exact byte count of a
+dry run of the packet header coder of ``hd_t2`` (``hd_t2_coder``, with its
+own node memories), fed one code-block contribution a clock from the rate
+stage's block state. The rules are those of the encoder specification,
+section 10.
 
 A layer is searched when it or a later layer of the tile has a budget. The
 searched layers come first, and the layers after the last budgeted one take
@@ -58,6 +59,25 @@ every pass. The modules of the stage are listed below.
      - Pass cache of 8,192 entries in four banks
    * - ``hd_rate_stream``
      - Pass entries from DRAM in groups of four, for tiles beyond the cache
+
+The set-up of a tile starts in the clock after the job is taken. The loader
+starts its reads (section 1.1), and in the same clock ``hd_rate_walk``
+starts to compute the precinct grids with ``hd_t2_geom``. The walker then
+clears the coder's tag trees and walks every precinct once in the canonical
+order of section 1.3, sending the zero bit-planes of each block as committed
+state. A layout operation reads the block's record, so the walker holds it
+until the loader has written that block's summary in an earlier clock,
+because the record banks do not pass a write to a read in the same clock
+(section 4). The loader gives the summaries in block order on
+``info_valid`` and ``info_k``, so the walker keeps only the index after the
+last one. Band beats read no record and never wait. The layer sequence
+starts when both the load and the layout walk have ended, so a tile beyond
+the pass cache is known as streamed before its first sweep.
+
+``hd_rate_chk`` asserts that the summaries come in block order, that no
+layout operation reads a block whose summary has not been written, and that
+the layer sequence starts only after the last summary, the end of the load
+and the end of the layout walk.
 
 1.1 Loading
 -----------
@@ -513,7 +533,9 @@ blocks of one parity follow each other, across bands or rows, a write waits,
 and while a queue holds two entries the source takes no operation
 (``prepare_busy``), so a queue never overflows. This costs a clock where
 blocks of one parity meet a queue twice before it drains. The preparation
-pass reads block k while it writes block k - 1, so it never waits.
+pass reads block k while it writes block k - 1, so it never waits. During
+the set-up the loader's summary writes meet the reads of the layout walk,
+and the same rule holds the walk while a queue holds two entries.
 ``hd_ram_banked_chk`` asserts that no write finds its queue full.
 
 The banks of the block records and the slots are built from macros of at
@@ -577,6 +599,17 @@ The state of the parts of the stage in this build is listed below.
        its walk, each a one-packet trial
    * - Pass cache, block state with three slots, windows
      - Built
+   * - Tile set-up
+     - Built: the load and the layout walk run together (section 1). On
+       ``t2_load_short_l2`` (``make test T=t2_load_short_l2`` on commit
+       f86318a) the stage takes 738 clocks against the bound of 884 of the
+       encoder specification, section 10.6, with 360 clocks of set-up, in
+       which the loader is busy for 289 and the walker for 358. At L = 100
+       (``t2_load_short_l100``) it takes 860 clocks against 1,080, with 482
+       of set-up, the loader busy for 480 and the walker for 389. The
+       layout walk sets up each precinct only after the one before it has
+       been walked, so at short latencies the walker, not the load, sets
+       the length of the set-up
    * - Windows beyond the pass cache
      - Read one block at a time, so every block with a window waits for
        the read latency of port B. ``t2_stream_cost_s78`` (``make test
@@ -734,11 +767,16 @@ completion by step and prints one line a tile, which ``make perf`` collects::
 
   PERF rate tile=N clocks=C load=.. prepare=.. base=.. bisection=..
     fill1=.. fill2=.. fill2_trials=.. commit=.. sweeps=.. fallbacks=..
-    impossible=..
+    impossible=.. setup=.. tables=.. layout=..
 
 ``load`` holds the clocks outside the layer sequence (loading, layout,
 tile-parts, records and the offer). Fill step 1's exact check is the code
-walk of its own sweep, so its clocks count in ``fill1``.
+walk of its own sweep, so its clocks count in ``fill1``. Three more fields
+end the line: ``setup`` counts the clocks from the job to the start of the
+layer sequence, ``tables`` those of them in which the loader is busy, and
+``layout`` those in which the walker computes the geometry, clears the
+trees or walks the layout. The load and the layout walk run together, so
+``setup`` is at least the larger of the two.
 
 The same checker prints one line a layer as the layer's commit sweep ends,
 with the clocks of that layer from its preparation to the end of its
