@@ -1886,7 +1886,8 @@ class hd_tb_tests;
       "cover_directed":    test_cover_directed();
       "cover_jobs":        test_cover_jobs();
       "corner_output_ready": test_corner_output_hold(1);
-      "validate_fields", "irq_clock", "rate_read_bound": hd_tb_tests_ctrl::dispatch(env, seed, name);
+      "validate_fields", "irq_clock", "rate_read_bound", "rate_load_short", "rate_bound_sweep",
+      "rate_front_load": hd_tb_tests_ctrl::dispatch(env, seed, name);
       "fill_sweep", "fill_one_layer": begin
         hd_tb_fill_tests fill = new(env, seed);
         fill.run(name);

@@ -18,7 +18,20 @@ class hd_tb_tests_ctrl extends hd_tb_tests_err;
   localparam int TileClocks    = 60_000;
 
   localparam int PortLatency   = 100;
+  localparam int ShortLatency  = 2;
   localparam int PassCache     = 8_192;
+  localparam int SweepSide     = 40;
+
+  // Port B interval beyond C: the packet job load after the rate result, and
+  // the front descriptor load that it may wait for
+  localparam int PacketLoad    = 131;
+  localparam int FrontWait     = 130;
+
+  // End of the second SUBMIT access, in clocks before the first tile's rate
+  // end. The front load starts as the access ends and takes about 130 clocks.
+  localparam int FrontOffsetMin  = -10;
+  localparam int FrontOffsetMax  = 140;
+  localparam int FrontOffsets[18] = '{-10, 0, 1, 2, 3, 4, 5, 6, 8, 10, 20, 40, 60, 80, 100, 120, 130, 140};
 
   // ---------------------------------------------------------------------------
   // Pin log, one clock count for the APB side and one for port B
@@ -59,6 +72,9 @@ class hd_tb_tests_ctrl extends hd_tb_tests_err;
       "validate_fields": test_validate_fields();
       "irq_clock":       test_irq_clock();
       "rate_read_bound": test_rate_read_bound();
+      "rate_load_short": test_rate_load_short();
+      "rate_bound_sweep": test_rate_bound_sweep();
+      "rate_front_load": test_rate_front_load();
       default:           hd_tb_report::error({"unknown test ", name});
     endcase
   endtask
@@ -689,7 +705,7 @@ class hd_tb_tests_ctrl extends hd_tb_tests_err;
                           cached ? "within" : "beyond");
     for (int l = 0; l < job.layers; l++) begin
       if (job.budget[l] != 0)
-        hd_tb_report::error("rate_read_bound: the bound is computed for layers without a budget only");
+        hd_tb_report::error({job.name, ": the rate bound is computed for layers without a budget only"});
       sweep = 40 + (cached ? 0 : latency);
       for (int c = 0; c < job.ncomp; c++)
       for (int r = 0; r <= job.comp[c].levels; r++)
@@ -711,21 +727,60 @@ class hd_tb_tests_ctrl extends hd_tb_tests_err;
     return bound;
   endfunction
 
-  task test_rate_read_bound();
-    hd_tb_job                   job = lossless_job("rate_bound", 1, 16, 0, 0, 2, 2);
-    hd_tb_image                 picture;
-    hd_model_pkg::hd_model_tile tile;
-    longint                     bound;
-    longint                     stage;
-    string                      note;
 
-    // Port B answers every read 100 clocks after its address, one beat a
-    // clock. The memory model counts its latency from the handshake edge to
-    // the edge at which it drives the first beat, one less than the clocks
-    // seen at the ports.
-    env.dram_cfg.read_latency = PortLatency - 1;
+  // The memory model counts its latency from the handshake edge to the edge
+  // at which it drives the first beat, one less than the clocks seen at the
+  // ports.
+  function void set_port_latency(int latency);
+    env.dram_cfg.read_latency = latency - 1;
     env.dram_cfg.read_jitter  = 0;
     env.dram_cfg.reorder      = 0;
+  endfunction
+
+  function longint tile_passes(hd_model_pkg::hd_model_tile tile);
+    longint passes = 0;
+    foreach (tile.blocks[k]) passes += tile.blocks[k].passes;
+    return passes;
+  endfunction
+
+  // Port interval of the tile just run, from its first ID 0 read to its first
+  // ID 1 read, held to C + slack. Gives -1 when either read is missing. A
+  // miss of the bound does not end the run, so every tile of a sweep reports.
+  function longint check_interval(string name, longint bound, int latency, longint slack,
+                                  string note);
+    longint stage = b_first_ar[1] - b_first_ar[0];
+    if (b_first_ar[0] < 0 || b_first_ar[1] < 0) begin
+      hd_tb_report::error({name, ": no pass-table read of the rate or the packet stage"});
+      return -1;
+    end
+    hd_tb_report::info($sformatf(
+                       "%s: %0d pass-table bursts, %0d beats in %0d clocks, read latency %0d to %0d clocks",
+                       name, b_bursts0, b_beats0, b_last_beat0 - b_first_ar[0] + 1, b_latency_min,
+                       b_latency_max));
+    if (b_latency_first != latency || b_latency_min < latency)
+      hd_tb_report::error($sformatf("%s: memory answered after %0d to %0d clocks, not %0d", name,
+                                    b_latency_min, b_latency_max, latency));
+    hd_tb_report::info($sformatf(
+                       "%s: interval %0d clocks, bound C + %0d = %0d, interval - %0d = %0d against C = %0d (%s)",
+                       name, stage, slack, bound + slack, slack, stage - slack, bound, note));
+    if (stage > bound + slack)
+      hd_tb_report::late_error($sformatf(
+                          "%s: %0d clocks from the first ID 0 read to the first ID 1 read, above C + %0d = %0d (C %0d, %s)",
+                          name, stage, slack, bound + slack, bound, note));
+    return stage;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // 32 x 32 tile at the longest latency
+  // ---------------------------------------------------------------------------
+
+  task test_rate_read_bound();
+    hd_tb_job   job = lossless_job("rate_bound", 1, 16, 0, 0, 2, 2);
+    hd_tb_image picture;
+    longint     bound;
+    string      note;
+
+    set_port_latency(PortLatency);
     env.init();
 
     job.comp[0].guard     = 3;
@@ -737,28 +792,296 @@ class hd_tb_tests_ctrl extends hd_tb_tests_err;
     clear_b_log();
     env.run_image(job, picture);
 
-    tile  = env.model.model.tile;
-    bound = rate_bound(tile, job, PortLatency, note);
-    stage = b_first_ar[1] - b_first_ar[0];
+    bound = rate_bound(env.model.model.tile, job, PortLatency, note);
     hd_tb_report::info($sformatf(
-                       "rate_read_bound: C %0d (%s); first ID 0 read at %0d, last ID 0 beat at %0d, first ID 1 read at %0d",
-                       bound, note, b_first_ar[0], b_last_beat0, b_first_ar[1]));
-    hd_tb_report::info($sformatf(
-                       "rate_read_bound: %0d pass-table bursts, %0d beats in %0d clocks, read latency %0d to %0d clocks",
-                       b_bursts0, b_beats0, b_last_beat0 - b_first_ar[0] + 1, b_latency_min,
-                       b_latency_max));
-    if (b_first_ar[0] < 0 || b_first_ar[1] < 0) begin
-      hd_tb_report::error("rate_read_bound: no pass-table read of the rate or the packet stage");
+                       "rate_read_bound: first ID 0 read at %0d, last ID 0 beat at %0d, first ID 1 read at %0d",
+                       b_first_ar[0], b_last_beat0, b_first_ar[1]));
+    void'(check_interval("rate_read_bound", bound, PortLatency, PacketLoad, note));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Many small blocks at a short latency
+  // ---------------------------------------------------------------------------
+
+  // A 1 x 8 column of four components and five levels gives sixteen blocks
+  // of a few passes each, so the pass-table load is most of the stage.
+  task test_rate_load_short();
+    hd_tb_job                   job = lossless_job("rate_load_short", 4, 8, 0, 5, 2, 2);
+    hd_tb_image                 picture;
+    hd_model_pkg::hd_model_tile tile;
+    longint                     bound;
+    longint                     passes;
+    string                      note;
+
+    set_port_latency(ShortLatency);
+    env.init();
+
+    one_tile(job, 0, 0, 1, 8);
+    picture = env.gen.make_image(job, IMG_ZERO);
+    for (int c = 0; c < job.ncomp; c++)
+    for (int y = 0; y < 8; y++) picture.samples[c][y] = (y % 2 == 1) ? 255 : 0;
+    clear_b_log();
+    env.run_image(job, picture);
+
+    tile   = env.model.model.tile;
+    passes = tile_passes(tile);
+    if (tile.blocks.size() != 16 || passes != 88)
+      hd_tb_report::error($sformatf("rate_load_short: the model's tile has %0d blocks and %0d passes, not 16 and 88",
+                                    tile.blocks.size(), passes));
+    bound = rate_bound(tile, job, ShortLatency, note);
+    void'(check_interval("rate_load_short", bound, ShortLatency, PacketLoad, note));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random small tiles, one at a time
+  // ---------------------------------------------------------------------------
+
+  // Tile i draws from its own generator, so +first=i +tiles=1 gives the same
+  // tile alone, at any latency. The latency is part of the name only, so
+  // that runs of one seed side by side write their codestreams to files of
+  // their own. Layers carry no budget, so C can be computed. Narrow tiles
+  // and single layers are favoured because their bound leaves the least
+  // room for the pass-table load.
+  function hd_tb_job sweep_tile(int index, int latency, output hd_tb_image image);
+    hd_tb_rand rng = new(64'd6151 * seed + index);
+    hd_tb_job  base_job = new($sformatf("bound%0d_%0d_l%0d", seed, index, latency));
+    hd_tb_job  jobs[$];
+    int        precision = rng.range(1, 16);
+    bit        is_signed = rng.chance(30);
+    int        width = rng.chance(40) ? rng.range(1, 8) : rng.range(1, SweepSide);
+    int        height = rng.chance(40) ? rng.range(1, 8) : rng.range(1, SweepSide);
+    int        block_max = (env.limits.cb_max_log2 < 4) ? env.limits.cb_max_log2 : 4;
+
+    // components
+    base_job.ncomp = rng.range(1, 4);
+    base_job.mct   = base_job.ncomp >= 3 && rng.chance(40);
+    for (int c = 0; c < base_job.ncomp; c++) begin
+      env.gen.set_comp(base_job, c, precision, is_signed, rng.range(0, env.limits.levels_max),
+                       rng.range(2, block_max), rng.range(2, block_max));
+      base_job.comp[c].guard = rng.range(1, 3);
+      base_job.comp[c].style = rng.chance(40) ? 0 : rng.range(1, 63);
+      if (rng.chance(30))
+        for (int r = 0; r < 6; r++) begin
+          base_job.comp[c].ppx[r] = rng.range(r == 0 ? 0 : 1, 5);
+          base_job.comp[c].ppy[r] = rng.range(r == 0 ? 0 : 1, 5);
+        end
+    end
+    if (base_job.mct)
+      for (int c = 1; c < 3; c++) base_job.comp[c].levels = base_job.comp[0].levels;
+
+    // packets and layers
+    base_job.prog     = rng.range(0, 4);
+    base_job.sop      = rng.chance(25);
+    base_job.eph      = rng.chance(25);
+    base_job.tp_split = base_job.prog != 3 && rng.chance(25);
+    base_job.layers   = rng.chance(70) ? 1 : rng.range(2, 4);
+    one_tile(base_job, rng.range(0, 40), rng.range(0, 40), width, height);
+
+    // image
+    image = new(base_job.xosiz, base_job.yosiz, width, height, base_job.ncomp);
+    for (int c = 0; c < base_job.ncomp; c++) begin
+      image.precision[c] = base_job.comp[c].precision;
+      image.is_signed[c] = base_job.comp[c].is_signed;
+    end
+    image.noise = real'(rng.range(0, 64));
+    image.generate_kind(hd_tb_image_kind_e'(rng.range(0, 4)), rng);
+    env.gen.place_image(base_job, image, env.mem);
+    env.gen.expand(base_job, jobs);
+    return jobs[0];
+  endfunction
+
+  function string sweep_text(hd_tb_job job, hd_tb_image image);
+    string text = $sformatf("%0dx%0d at (%0d,%0d) %s, %0d layer(s), prog %0d, mct %0d", image.width,
+                            image.height, image.x0, image.y0, image.kind.name(), job.layers,
+                            job.prog, job.mct);
+    for (int c = 0; c < job.ncomp; c++)
+      text = {text, $sformatf(", c%0d %0d bits lv %0d cb %0dx%0d style %02h g %0d", c,
+                              job.comp[c].precision, job.comp[c].levels, job.comp[c].xcb,
+                              job.comp[c].ycb, job.comp[c].style, job.comp[c].guard)};
+    return text;
+  endfunction
+
+  task test_rate_bound_sweep();
+    int     first = 0;
+    int     count = 10;
+    int     latency = ShortLatency;
+    int     measured = 0;
+    int     refused = 0;
+    int     beyond = 0;
+    int     over = 0;
+    longint worst = 0;
+    string  worst_tile = "none";
+
+    void'($value$plusargs("first=%d", first));
+    void'($value$plusargs("tiles=%d", count));
+    void'($value$plusargs("latency=%d", latency));
+    if (latency < 1 || latency > PortLatency) begin
+      hd_tb_report::error($sformatf("rate_bound_sweep: latency %0d outside 1 to %0d", latency,
+                                    PortLatency));
       return;
     end
-    if (b_latency_first != PortLatency || b_latency_min < PortLatency)
-      hd_tb_report::error($sformatf("rate_read_bound: memory answered after %0d to %0d clocks, not %0d",
-                                    b_latency_min, b_latency_max, PortLatency));
-    hd_tb_report::info($sformatf("rate_read_bound: stage %0d clocks from the first ID 0 read to the first ID 1 read, bound %0d",
-                                 stage, bound));
-    if (stage > bound)
-      hd_tb_report::error($sformatf(
-                          "rate_read_bound: rate stage took %0d clocks from its first pass-table read to the packet stage's first read, above C = %0d",
-                          stage, bound));
+    set_port_latency(latency);
+    env.init();
+
+    for (int i = first; i < first + count; i++) begin
+      hd_tb_image image;
+      hd_tb_job   job = sweep_tile(i, latency, image);
+      hd_tb_job   jobs   [$];
+      hd_tb_entry entries[$];
+      longint     bound;
+      longint     stage;
+      string      note;
+      string      name = $sformatf("rate_bound_sweep seed %0d tile %0d (%s)", seed, i, job.name);
+
+      jobs.push_back(job);
+      hd_tb_report::info({name, ": ", sweep_text(job, image)});
+      clear_b_log();
+      env.run_jobs(jobs, entries);
+      if (entries[0].expected.result != 0) begin
+        refused++;
+        hd_tb_report::info($sformatf("%s: refused by the model, result 0x%02h flags 0x%02h", name,
+                                     entries[0].expected.result, entries[0].expected.flags));
+        continue;
+      end
+      env.scoreboard.decode_image(job.name, image, entries);
+
+      bound = rate_bound(env.model.model.tile, job, latency, note);
+      if (tile_passes(env.model.model.tile) > PassCache) beyond++;
+      stage = check_interval(name, bound, latency, PacketLoad, note);
+      if (stage < 0) continue;
+      measured++;
+      if (stage > bound + PacketLoad) over++;
+      if (measured == 1 || stage - bound > worst) begin
+        worst      = stage - bound;
+        worst_tile = $sformatf("tile %0d", i);
+      end
+    end
+
+    hd_tb_report::info($sformatf(
+                       "RATE_SWEEP seed %0d L %0d tiles %0d..%0d: measured %0d (%0d beyond the cache), refused %0d, above C + %0d %0d, largest interval - C %0d (%s)",
+                       seed, latency, first, first + count - 1, measured, beyond, refused,
+                       PacketLoad, over, worst, worst_tile));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packet job load behind a front descriptor load
+  // ---------------------------------------------------------------------------
+
+  function hd_tb_job front_tile(string name, output hd_tb_image picture);
+    hd_tb_job job = lossless_job(name, 1, 8, 0, 2, 2, 2);
+    one_tile(job, 0, 0, 16, 16);
+    picture = env.gen.make_image(job, IMG_SMOOTH, 8.0);
+    env.gen.place_image(job, picture, env.mem);
+    return job;
+  endfunction
+
+  // The first tile runs alone to give its interval and its rate end (the
+  // interval less the packet job load) counted from its SUBMIT. Each later
+  // run repeats it from reset and ends the access of a second SUBMIT at a set
+  // offset before that rate end, so that the loader may be reading the
+  // second descriptor when the rate stage ends. +front_step=N scans every
+  // Nth offset from FrontOffsetMin to FrontOffsetMax instead of the list.
+  task test_rate_front_load();
+    hd_tb_job       base;
+    hd_tb_job       jobs[$];
+    hd_tb_entry     entry;
+    hd_tb_entry     decoded[$];
+    hd_tb_image     picture;
+    hd_tb_apb_event submit;
+    int             latency = ShortLatency;
+    int             step = 0;
+    int             offsets[$];
+    longint         access;
+    longint         bound;
+    longint         alone;
+    longint         first_read;
+    longint         rate_end;
+    longint         longest = -1;
+    longint         longest_offset;
+    string          note;
+
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("front_step=%d", step));
+    if (step > 0)
+      for (int offset = FrontOffsetMin; offset <= FrontOffsetMax; offset += step)
+        offsets.push_back(offset);
+    else foreach (FrontOffsets[i]) offsets.push_back(FrontOffsets[i]);
+    set_port_latency(latency);
+    env.init();
+    base = front_tile("front_load", picture);
+    env.gen.expand(base, jobs);
+    clear_b_log();
+    env.submit(jobs[0], entry);
+    env.wait_cycles(1);
+    submit = pin_access(REG_SUBMIT);
+    env.collect();
+    decoded.push_back(entry);
+    env.scoreboard.decode_image("front_load_alone", picture, decoded);
+    bound = rate_bound(env.model.model.tile, jobs[0], latency, note);
+    alone = check_interval("rate_front_load alone", bound, latency, PacketLoad, note);
+    if (alone < 0) return;
+    first_read = b_first_ar[0] - submit.done;
+    rate_end   = first_read + alone - PacketLoad;
+    access     = submit.done - submit.setup;
+
+    foreach (offsets[k]) begin
+      int         offset = offsets[k];
+      hd_tb_job   pair[$];
+      hd_tb_entry first;
+      hd_tb_entry second;
+      longint     start;
+      longint     stage;
+      string      name = $sformatf("rate_front_load offset %0d", offset);
+
+      env.init();
+      env.gen.expand(base, pair);
+      env.gen.expand(base, pair);
+      pair[1].name = "front_load.second";
+      clear_b_log();
+      env.submit(pair[0], first);
+      env.wait_cycles(1);
+      submit = pin_access(REG_SUBMIT);
+      start  = submit.done;
+      env.regs.stage(pair[1]);
+
+      // the access of a SUBMIT lasts while the descriptor is copied
+      if (apb_clock >= start + rate_end - offset - access) begin
+        hd_tb_report::error($sformatf("%s: the second SUBMIT could not be placed, staging ended %0d clocks after the first SUBMIT",
+                                      name, apb_clock - start));
+        env.collect();
+        continue;
+      end
+      while (apb_clock < start + rate_end - offset - access) env.wait_cycles(1);
+      second = env.expect_job(pair[1]);
+      env.regs.write(REG_SUBMIT, 1);
+      env.wait_cycles(1);
+      submit = pin_access(REG_SUBMIT);
+      env.collect();
+
+      if (b_first_ar[0] - start != first_read)
+        hd_tb_report::error($sformatf("%s: first ID 0 read %0d clocks after the SUBMIT, %0d when alone",
+                                      name, b_first_ar[0] - start, first_read));
+      stage = check_interval(name, bound, latency, PacketLoad + FrontWait, note);
+      hd_tb_report::info($sformatf(
+                         "%s: second SUBMIT access %0d clocks before the rate end, first ID 1 read %0d clocks later than alone",
+                         name, start + rate_end - submit.done, stage - alone));
+      if (stage - alone > longest) begin
+        longest        = stage - alone;
+        longest_offset = start + rate_end - submit.done;
+      end
+      if (k == offsets.size() - 1) begin
+        decoded[0] = first;
+        env.scoreboard.decode_image("front_load_first", picture, decoded);
+        decoded[0] = second;
+        env.scoreboard.decode_image("front_load_second", picture, decoded);
+      end
+    end
+
+    hd_tb_report::info($sformatf(
+                       "RATE_FRONT_LOAD L %0d: interval alone %0d, C %0d, longest delay %0d clocks with the second SUBMIT %0d clocks before the rate end, bound C + %0d = %0d",
+                       latency, alone, bound, longest, longest_offset, PacketLoad + FrontWait,
+                       bound + PacketLoad + FrontWait));
+    if (longest <= 0)
+      hd_tb_report::error("rate_front_load: no offset delayed the packet stage, the front load was not timed");
   endtask
 endclass
