@@ -134,8 +134,7 @@ to about 110 clocks on bursts of 16 beats. A streamed window whose scan
 stops early is dropped, and the next window is asked for at once, while
 the rest of the dropped one still arrives. ``hd_rate_port`` counts the
 streamed windows up to their last beats, so a cut byte is asked for only
-after them. The walker then clears the coder's tag trees and sends the zero
-bit-planes of every block as committed state.
+after them.
 
 1.2 Block state
 ---------------
