@@ -666,28 +666,31 @@ on the commit that adds them. The results are listed below.
      - Run again on commit b15dcbc
    * - ``t2_roi_load_s82``
      - pass
-     - Rate stage 5,041 clocks against the bound of 5,537 on commit
-       1c61e7c and on commit b15dcbc, its reads 3,354 clocks from the
-       first address to the last beat, in 210 bursts of 2,591 beats
+     - Rate stage 4,931 clocks against the bound of 5,537 on commit
+       d0e009d, its reads 3,342 clocks from the first address to the last
+       beat, in 218 bursts of 2,591 beats (5,041 clocks, 210 bursts on
+       commit b15dcbc)
    * - ``t2_load_short_l1`` to ``t2_load_short_l100``
-     - fail
-     - Rate stage 1,026, 1,029, 1,033, 1,048, 1,072 and 1,220 clocks
-       against the bounds of 882, 884, 888, 896, 928 and 1,080 at L = 1,
-       2, 4, 8, 24 and 100 on commit b15dcbc. At L = 2 the load reads 245
-       beats in 16 bursts, from clock 5 to clock 253 of the stage.
+     - pass
+     - Rate stage 738 clocks at L = 1, 2, 4, 8 and 24 and 769 at L = 100,
+       against the bounds of 882, 884, 888, 896, 928 and 1,080, on commit
+       d0e009d. At L = 2 the load reads 66 beats in 20 bursts, from clock
+       5 to clock 77 of the stage. On commit b15dcbc the lines failed at
+       1,026 to 1,220 clocks.
    * - ``t2_load_sweep_l1_s401`` to ``t2_load_sweep_l100_s411``
-     - 8 fail, 3 pass
-     - 13 of 66 tiles over the bound on commit b15dcbc, by up to 16.5%
-       (515 clocks against 442 at L = 1). The lines at L = 2, 48 and 80
-       pass.
+     - pass
+     - 66 tiles on commit d0e009d, at most 83.7% of the bound (8 lines
+       failed on commit b15dcbc, with 13 tiles over the bound by up to
+       16.5%)
    * - ``t2_load_budget_l1_s412`` to ``t2_load_budget_l100_s420``
      - pass
-     - 36 tiles, at most 59.4% of the bound
+     - 36 tiles on commit d0e009d, at most 57.9% of the bound
 
 The ``t2_rg_load_*`` lines of ``regress.list`` were run with
-``scripts/run_tests.py --list regress.list`` on commit b15dcbc. 46 of 396
-tiles were over the bound, 44 of 264 without budgets and 2 of 132 with
-budgets, by up to 15.5%, and 24 of the 55 lines fail.
+``scripts/run_tests.py --list regress.list`` on commit d0e009d. All 55
+lines pass, and no tile of the 396 is over the bound, at most 80.6% of it
+without budgets and 72.6% with. On commit b15dcbc 46 tiles were over the
+bound, by up to 15.5%, and 24 lines failed.
 
 Each tile line of a log ends with the packet stage's clocks, from the job
 handshake to the last packet byte, and the last lines give their sum over
@@ -703,8 +706,8 @@ model. The rate stage's trial totals are not seen at its ports, so a cut is
 checked through the kept count in its fill record, the dry-run sizes and
 the packet bytes, and the number of trials only in the model. The rate
 stage's clocks are held to their bound only in tests with
-``+rate_bound=1``, and only from its job to its result. The count of the
-encoder specification, section 10.6, from the rate stage's first read to
-the packet stage's first read, is printed and not checked, because it
-holds the testbench's own clocks between the rate stage's result and the
-packet stage's job.
+``+rate_bound=1``. The port interval of the encoder specification, section
+10.6, from the rate stage's first read to the packet stage's first read, is
+printed and not checked, because here it holds the testbench's own clocks
+between the rate stage's result and the packet stage's job instead of the
+encoder's job load. The top-level tests check it.

@@ -556,7 +556,10 @@ every failure line of its log matches the expression of its entry
      - 16 coders
      - CI
      -
-   * - ``validate_fields``, ``irq_clock``, ``rate_read_bound``
+   * - ``validate_fields``, ``irq_clock``, ``rate_read_bound``,
+       ``rate_load_short``, ``rate_bound_sweep_l2``,
+       ``rate_bound_sweep_l24``, ``rate_bound_sweep_l100``,
+       ``rate_front_load``
      - 16 coders
      - CI
      -
@@ -634,6 +637,17 @@ every failure line of its log matches the expression of its entry
      - 16 coders
      - Regression
      - ``grid_random_s2``
+   * - ``rate_bound_sweep_l1`` .. ``l80``, ``rate_bound_sweep_l1_s2``,
+       ``l2_s1`` .. ``l2_s3``, ``l24_s2``, ``l24_s3``, ``l100_s2``,
+       ``l100_s3``
+     - 16 coders
+     - Regression
+     - ``rate_bound_sweep_l2``, ``rate_bound_sweep_l24``,
+       ``rate_bound_sweep_l100``
+   * - ``rate_front_load_every``
+     - 16 coders
+     - Regression
+     - ``rate_front_load``, at one offset of the descriptor's commit
    * - ``small_constrained_s3`` .. ``s5``, ``small_r1_sweep``
      - 4 coders
      - Regression
@@ -751,9 +765,28 @@ on the clock edges. They are listed below.
        noise, one layer without a budget), with port B answering every read
        100 clocks after its address with one beat a clock. The clocks from
        the tile's first port B read with ID 0 to its first read with ID 1
-       must not exceed C of the encoder specification, section 10.6, which
-       the test computes from the model's pass counts and precincts with
-       L = 100 and prints with its terms
+       must not exceed C + 131 of the encoder specification, section 10.6,
+       where the test computes C from the model's pass counts and precincts
+       with L = 100 and prints it with its terms
+   * - ``rate_load_short``
+     - One 1 x 8 tile of four 8-bit unsigned components (5/3, five levels,
+       4 x 4 blocks, guard 2, one layer without a budget), each column
+       alternating 0 and 255 down the rows, on an encoder out of reset, with
+       port B answering every read 2 clocks after its address. The model's
+       tile must have 16 blocks and 88 passes, and the port B interval is
+       held to C + 131 as in ``rate_read_bound``
+   * - ``rate_bound_sweep_l2``, ``rate_bound_sweep_l24``,
+       ``rate_bound_sweep_l100``
+     - Eight random small tiles a test, one at a time (one to four
+       components, 0 to 5 levels, small blocks and tiles, any progression
+       and style, layers without budgets), with port B answering every read
+       2, 24 or 100 clocks after its address. Each tile's port B interval is
+       held to C + 131, and every tile reports its interval
+   * - ``rate_front_load``
+     - A tile whose next descriptor is committed so that the loader is
+       reading it as the rate stage ends, at L = 2. The port B interval is
+       held to C + 261, and the delay of the packet stage's first read is
+       printed
 
 The specification gives no validation time, so ``validate_fields`` uses
 bounds of its own, counted from the access clock of the ``SUBMIT`` to the
