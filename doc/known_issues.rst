@@ -73,9 +73,9 @@ tests were not run on this revision. Each test is given with its reason.
    * - ``t2_stream_cost_s78``
      - A tile beyond the pass cache reads its windows one block at a time,
        each after the read latency of port B, so its rate stage takes
-       616,837 clocks against the bound of 387,565 of the encoder
+       615,381 clocks against the bound of 387,565 of the encoder
        specification, section 10.6 (``make test T=t2_stream_cost_s78`` on
-       commit 1c61e7c, 617,776 before the pass-table head reads, section 2).
+       commit d0e009d, 616,837 on commit 1c61e7c, section 2).
    * - ``perf_lossless`` (``make perf``)
      - MQ busy is 74.2% against the target of 75% on the lossless target
        tiles of 64 x 64 blocks (section 3).
@@ -574,6 +574,33 @@ yet.
 
 The weaknesses below were found by reading, probing or testing, and are not
 fixed.
+
+* The rate stage's loader sizes its pass-table heads from the latency of
+  the tile's first head alone. Under a latency that varies from read to
+  read the head length follows that one sample, and with the T2
+  testbench's random latency of up to 100 clocks the load of
+  ``t2_stream_cost_s78`` took 8,564 clocks against 7,307 with heads of
+  sixteen beats (commit c4032b6, before the layout walk ran beside the
+  load).
+* A block whose table is a little longer than a head at a long latency (31
+  or 32 passes at 100 clocks) asks for a rest of one or two beats, which
+  holds one of the reader's eight requests for the whole latency.
+  ``t2_roi_load_s82`` reads in 218 bursts against 210 with the earlier
+  heads. No tile within the pass cache was found over the bound of the
+  encoder specification, section 10.6, because of it.
+* A tile beyond the pass cache writes the entries of its first 8,192
+  passes before it is known to be beyond, and the bound of the encoder
+  specification, section 10.6, gives that load no time beyond the cache.
+  Tile 38 of ``+seed=7 +tiles=41`` in the T2 testbench (599 blocks, 9,651
+  passes) took 46,940 clocks against 46,602 at L = 24 with the loader
+  alone (commit c4032b6), and 43,293 with the layout walk beside the load
+  (commit d0e009d). At L = 100 it takes 83,985 against 47,058, set by its
+  streamed windows (``t2_stream_cost_s78``, section 1).
+* The rate stage's layout walk takes about 12 clocks a precinct that holds
+  one block or none, so a small tile of many levels and components spends
+  most of its set-up there (358 of the 738 clocks of
+  ``t2_load_short_l2``). The walk runs beside the load, and every tile
+  within the pass cache that was run meets the bound.
 
 * The rate stage is slow on tiles with ROI, whose blocks have up to three
   times the passes. Such a tile can hold more passes than the pass cache,
