@@ -65,8 +65,10 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
   and pass entries through two readers with deep buffers, takes two pass
   entries a clock and sends four segment lengths a beat, and finds the next
   packet of the position orders in a fixed number of clocks; the rate
-  stage runs each fill trial over the one packet it changes, and loads the
-  pass tables with each table's summary and first entries in one burst.
+  stage runs each fill trial over the one packet it changes, loads each
+  pass table as a head sized from the read latency and a rest asked for as
+  soon as the head's summary arrives, and walks the tile's layout while the
+  tables load.
 - `make memories` lists every RAM by unit with the macros the wrappers
   choose and their area against the budget.
 - Not built yet: one walk a packet in the rate stage's sweeps, windows of
@@ -126,12 +128,13 @@ The target-tile figures come from testbench-made 256 x 256 three-component
 latency, four tiles a run, with the tile period taken over tiles 2 to 4.
 Each row names the commit it was measured on. 749e0ba holds the RTL of the
 previous revision and f8ab09b the same RTL with the four-trial cut in the
-specification. 33ee00a holds the RTL before this revision, which holds
-reference-grid coordinates at full width, reads each pass-table head in one
-burst into the rate stage, ends validation at the first settled refusal
-and registers `irq`. Of `make perf` only `perf_lossless`, `perf_lossy`,
+specification. 33ee00a holds the RTL before reference-grid coordinates at
+full width, the rate stage's pass-table head reads, validation that ends at
+the first settled refusal and the registered `irq`, and b15dcbc the RTL
+before the rate stage's heads sized from the read latency and its layout
+walk beside the load. Of `make perf` only `perf_lossless`, `perf_lossy`,
 `perf_cb32`, `perf_cb32_lossless` and the two light-end lines were run
-with the RTL of 33ee00a, and none on this revision; c207dbe holds the rate
+with the RTL of 33ee00a, and none since; c207dbe holds the rate
 stage's marking read-ahead alone. Each `make perf` line of a target tile
 fails on a missed target, and the misses are listed known failures. 375fdc6 came before the packet
 stage's read-ahead, the rate stage's canonical sweeps and bounded fill
@@ -156,7 +159,8 @@ there to its last codestream write response.
 | Rate stage clocks, target-size three-component ROI tile of 32 x 32 blocks beyond the pass cache (14,892 passes, 9/7, sixteen budgeted layers, reported) | 4,342,748 (3,832,689 in bisection), whole tile 4,848,551 clocks, on commit 5f9e84e (testbench) with the RTL of f8ab09b | `make perf` (`perf_roi`) |
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.562 cycles a sample on commit 749e0ba, with the packet stage at 2,418 clocks a tile and MQ busy 42.5% | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 27,338 on commit 605fad6, 27,591 (20,520 in bisection) on commit 2626174, against 30,099 on commit 4e54045 | `make test T=t2_budget_s15` |
-| Rate stage clocks against the bound of the encoder specification, section 10.6: the 32 x 32 ROI tile of 5,029 passes at a 100-clock latency in the t2 testbench (`t2_roi_load_s82`) and at the top level from the first ID 0 read to the first ID 1 read (`rate_read_bound`), an ROI-shaped unit tile within the pass cache (`t2_roi_cost_s76`), and beyond it (`t2_stream_cost_s78`) | 5,041 against 5,537 on commit 1c61e7c (7,940 before the pass-table head reads); 5,147 against 5,538; 80,600 against 171,238; 616,837 against 387,565, missed (listed) | `make test T=t2_roi_load_s82,rate_read_bound,t2_roi_cost_s76,t2_stream_cost_s78` |
+| Rate stage clocks against the bound C of the encoder specification, section 10.6: the 32 x 32 ROI tile of 5,029 passes at a 100-clock latency in the t2 testbench (`t2_roi_load_s82`) and at the top level as the port B interval against C + 131 (`rate_read_bound`), the one-column tile of four components and five levels at a 2-clock latency in the t2 testbench and at the ports (`t2_load_short_l2`, `rate_load_short`), an ROI-shaped unit tile within the pass cache (`t2_roi_cost_s76`), and beyond it (`t2_stream_cost_s78`) | 4,931 against 5,537 on commit d0e009d (5,041 on commit b15dcbc); 5,034 against 5,669; 738 against 884 and 869 against 1,015 (1,029 and 1,163 on commit b15dcbc); 78,550 against 171,238; 615,381 against 387,565, missed (listed) | `make test T=t2_roi_load_s82,rate_read_bound,t2_load_short_l2,rate_load_short,t2_roi_cost_s76,t2_stream_cost_s78` |
+| Rate stage within the pass cache at read latencies of 1 to 100 clocks, random small tiles | no tile over C: 102 tiles of the CI lines `t2_load_*` (at most 83.7% of C) and 396 of the regression lines `t2_rg_load_*` (at most 80.6%) on commit d0e009d; at the ports, the 24 tiles of `rate_bound_sweep_l2`, `_l24` and `_l100` within C + 131 | `make test`, `make regress` |
 | Rate stage clocks, one 1,024 x 1,024 one-component tile of 16 x 16 blocks, 9/7 with sixteen budgeted layers (reported only) | 5,967,703 clocks for layer 0 on commit 2f81536; the run ends on the testbench's CPU limit in layer 1, so the tile was not measured | `make perf` (`perf_big16`) |
 | Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.877 and 0.969 | `make test T=bpc` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except the listed known failures (three ffmpeg faults, the 9/7 accuracy of `lossy_0` and three one-layer tiles below 97% of their budgets, known issues, section 1) | `make test` |
@@ -170,9 +174,9 @@ there to its last codestream write response.
 | SRAM macro area, default build (budget 45 mm²) | 43.17 mm² in 531 macros on this revision | `make memories` |
 | SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 1.45, 9.40, 4.78 and 3.70 mm² on this revision, `hd_rate` over budget | `make memories` |
 | Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 71,426 on commit f8ab09b, over budget | `make synth` |
-| `hd_rate` and `hd_t2` cells and flops (budget 90,000 and 15,000 each) | `hd_rate` 202,268 and 28,743 on commit bbe81e5 (190,030 and 25,971 on commit d3fe06f, before the read-ahead), `hd_t2` 160,350 and 28,269 on commit 33ee00a (160,299 and 28,268 on commit d3fe06f); before their merge, `hd_t2` 159,282 and 28,199 with the full-grid widths (commit d41cb08), `hd_rate` 200,815 and 28,663 with them and 202,979 and 28,892 with the pass-table head reads (commit 1c61e7c); over budget, and the merged revision not synthesized | `make synth U=rate`, `U=t2` |
+| `hd_rate` and `hd_t2` cells and flops (budget 90,000 and 15,000 each) | `hd_rate` 203,064 and 29,187 on commit d0e009d, 202,268 and 28,743 on commit bbe81e5 (190,030 and 25,971 on commit d3fe06f, before the read-ahead), `hd_t2` 160,350 and 28,269 on commit 33ee00a (160,299 and 28,268 on commit d3fe06f); before their merge, `hd_t2` 159,282 and 28,199 with the full-grid widths (commit d41cb08), `hd_rate` 200,815 and 28,663 with them and 202,979 and 28,892 with the pass-table head reads (commit 1c61e7c); over budget, and the merged revision not synthesized | `make synth U=rate`, `U=t2` |
 | Default build cells, SRAM macros excluded (budget 1.3 million) | 1,909,016 (282,511 flops) on commit f8ab09b, over budget | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | every unit and every inter-unit path met on commit f8ab09b, `hd_rate` by the smallest margin (+0.621 ns), +5.065 ns between units; since then `hd_rate` +0.458 ns on commit bbe81e5 and `hd_t2` +0.531 ns on commit 33ee00a (hold -1.010 ns in both before placement), `hd_dwt` +2.452 ns, `hd_quant` +2.468 ns and `hd_ingest` +8.649 ns on commit f08e833; `hd_cbsched` +3.746 ns, and `hd_rate` and `hd_t2` unchanged at +0.458 and +0.531 ns, on the branches of the full-grid widths and the head reads before their merge; the whole encoder was not synthesized again | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | every unit and every inter-unit path met on commit f8ab09b, `hd_rate` by the smallest margin (+0.621 ns), +5.065 ns between units; since then `hd_rate` +0.458 ns on commit bbe81e5 and `hd_t2` +0.531 ns on commit 33ee00a (hold -1.010 ns in both before placement), `hd_dwt` +2.452 ns, `hd_quant` +2.468 ns and `hd_ingest` +8.649 ns on commit f08e833; `hd_cbsched` +3.746 ns, and `hd_rate` and `hd_t2` unchanged at +0.458 and +0.531 ns, on the branches of the full-grid widths and the head reads before their merge; `hd_rate` +0.458 ns (hold -1.010 ns) on commit d0e009d; the whole encoder was not synthesized again | `make synth` |
 | Layout at 64 MHz, slow and fast corners (every net routed, no DRC, no negative slack) | the read arbiters of ports A and B (1,846 nets, setup +5.604 and +7.726 ns, hold +0.211 and +0.180 ns) and the write arbiter of port A (3,205 nets, setup +6.921 and +8.288 ns, hold +0.135 and +0.097 ns) routed clean; the write arbiter of port B (18,582 detailed-route violations in its best of three attempts) and `hd_ingest` (router crash, then stopped) not routed; the units past 40,000 cells not laid out | `make pnr` |
 | Gate level, small build | reset from unknown values in Icarus leaves every control output known; the top-level test on the netlist has not run | `make gate` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
