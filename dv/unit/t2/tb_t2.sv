@@ -656,11 +656,11 @@ module tb_t2;
       return;
     end
     if (directed == 21) begin
-      roi_load_geometry();
+      load_geometry(1, 32, 32, 0);
       return;
     end
     if (directed == 22) begin
-      short_load_geometry();
+      load_geometry(4, 1, 8, 5);
       return;
     end
     ncomp = (directed == 13) ? 3 : 1;
@@ -742,47 +742,24 @@ module tb_t2;
     end
   endfunction
 
-  // Tile 21 follows the top-level ROI tile of the pass-table load: 32 x 32,
-  // no levels, 4 x 4 blocks, one layer without a budget
-  function automatic void roi_load_geometry();
-    ncomp = 1;
+  // Tiles 21 and 22 have one layer without a budget, 4 x 4 blocks and one
+  // precinct a resolution. Tile 21 follows the top-level ROI tile of the
+  // pass-table load (32 x 32, no levels). Tile 22 is one column of eight
+  // samples in four components at five levels, where only the LL block and
+  // the LH blocks of levels 1 to 3 hold samples.
+  function automatic void load_geometry(int comps, int width, int height, int level_count);
+    ncomp = comps;
     tx0 = 0;
     ty0 = 0;
-    tx1 = 32;
-    ty1 = 32;
+    tx1 = width;
+    ty1 = height;
     layers = 1;
     prog = 0;
     sop = 1'b0;
     eph = 1'b0;
     tp_split = 1'b0;
     for (int c = 0; c < 4; c++) begin
-      levels[c] = 0;
-      xcb[c] = 2;
-      ycb[c] = 2;
-      style[c] = 0;
-      for (int r = 0; r < 6; r++) begin
-        ppx[c][r] = 15;
-        ppy[c][r] = 15;
-      end
-    end
-  endfunction
-
-  // Tile 22 is one column of eight samples in four components at five
-  // levels, with 4 x 4 blocks and one layer without a budget. Only the LL
-  // block and the LH blocks of levels 1 to 3 hold samples.
-  function automatic void short_load_geometry();
-    ncomp = 4;
-    tx0 = 0;
-    ty0 = 0;
-    tx1 = 1;
-    ty1 = 8;
-    layers = 1;
-    prog = 0;
-    sop = 1'b0;
-    eph = 1'b0;
-    tp_split = 1'b0;
-    for (int c = 0; c < 4; c++) begin
-      levels[c] = 5;
+      levels[c] = level_count;
       xcb[c] = 2;
       ycb[c] = 2;
       style[c] = 0;
