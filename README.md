@@ -160,7 +160,7 @@ there to its last codestream write response.
 | Tile period, back-to-back 64 x 64 three-component lossless tiles | 1.562 cycles a sample on commit 749e0ba, with the packet stage at 2,418 clocks a tile and MQ busy 42.5% | `make perf` |
 | Rate stage clocks, 54-block budgeted unit tile (`t2_budget_s15` tile 0) | 27,338 on commit 605fad6, 27,591 (20,520 in bisection) on commit 2626174, against 30,099 on commit 4e54045 | `make test T=t2_budget_s15` |
 | Rate stage clocks against the bound C of the encoder specification, section 10.6: the 32 x 32 ROI tile of 5,029 passes at a 100-clock latency in the t2 testbench (`t2_roi_load_s82`) and at the top level as the port B interval against C + 131 (`rate_read_bound`), the one-column tile of four components and five levels at a 2-clock latency in the t2 testbench and at the ports (`t2_load_short_l2`, `rate_load_short`), an ROI-shaped unit tile within the pass cache (`t2_roi_cost_s76`), and beyond it (`t2_stream_cost_s78`) | 4,931 against 5,537 on commit d0e009d (5,041 on commit b15dcbc); 5,034 against 5,669; 738 against 884 and 869 against 1,015 (1,029 and 1,163 on commit b15dcbc); 78,550 against 171,238; 615,381 against 387,565, missed (listed) | `make test T=t2_roi_load_s82,rate_read_bound,t2_load_short_l2,rate_load_short,t2_roi_cost_s76,t2_stream_cost_s78` |
-| Rate stage within the pass cache at read latencies of 1 to 100 clocks, random small tiles | no tile over C: 102 tiles of the CI lines `t2_load_*` (at most 83.7% of C) and 396 of the regression lines `t2_rg_load_*` (at most 80.6%) on commit d0e009d; at the ports, the 24 tiles of `rate_bound_sweep_l2`, `_l24` and `_l100` within C + 131 | `make test`, `make regress` |
+| Rate stage within the pass cache at read latencies of 1 to 100 clocks, random small tiles | no tile over C: 102 tiles of the CI lines `t2_load_*` (at most 83.7% of C) and 396 of the regression lines `t2_rg_load_*` (at most 80.6%) on commit d0e009d; at the ports, the 336 tiles of the `rate_bound_sweep_*` lines of CI and regression within C + 131, at most 89.3% of it, on commit d0e009d | `make test`, `make regress` |
 | Rate stage clocks, one 1,024 x 1,024 one-component tile of 16 x 16 blocks, 9/7 with sixteen budgeted layers (reported only) | 5,967,703 clocks for layer 0 on commit 2f81536; the run ends on the testbench's CPU limit in layer 1, so the tile was not measured | `make perf` (`perf_big16`) |
 | Bit-plane coder symbols a clock, 4 and 64 columns wide | 0.877 and 0.969 | `make test T=bpc` |
 | Lossless tiles through the whole encoder, decoded by ffmpeg bit for bit and compared byte for byte with the reference model | every top-level test of the CI list passes except the listed known failures (three ffmpeg faults, the 9/7 accuracy of `lossy_0` and three one-layer tiles below 97% of their budgets, known issues, section 1) | `make test` |
