@@ -437,11 +437,15 @@ yet.
   ``hd_dwt``, ``hd_quant``, the lane, ``hd_cbsched`` and ``hd_ctrl`` must be
   synthesized and the whole encoder timed again.
 * ``.ci/run`` from a clean clone on eight cores with an empty HOME took
-  17.7 minutes and 77 CPU-minutes on commit f62d9b2 (``make ci`` prints
+  28.3 minutes and 148 CPU-minutes on commit 37e911e (``make ci`` prints
   each stage), with no other run on the machine: lint, elaboration and
-  proofs 8 CPU-minutes, mutants with their two equivalence proofs 23, tests
-  45 and the coverage report under one, within the 150 CPU-minute limit.
-  It was not run on two cores.
+  proofs 17 CPU-minutes, mutants with their two equivalence proofs 44, tests
+  86 (41 of them in builds) and the coverage report under one. That is
+  within the 150 CPU-minute limit by two minutes. The same stages took 8,
+  23 and 45 CPU-minutes on commit f62d9b2 on another machine, and the lint
+  stage, whose work hardly changed, took twice as long here, so most of the
+  rise is the machine's. The tests added since then take about four
+  CPU-minutes. It was not run on two cores.
 * ``hd_dwt`` uses 448 kbit of RAM against about 250 kbit in the
   architecture. The front-stage document gives the reason the 9/7 line
   state cannot share the 5/3 memories in the present schedule.

@@ -181,9 +181,9 @@ there to its last codestream write response.
 | Gate level, small build | reset from unknown values in Icarus leaves every control output known; the top-level test on the netlist has not run | `make gate` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant and stuffing rule | proved by k-induction (depth 2) in 87 s on commit 953c9b3 | `make formal-mq` |
-| Line and branch coverage of the RTL, whole CI test list (target 90%) | 98.8% of lines, 98.2% of branches on commit f62d9b2 | `make coverage` |
-| Test plan cover points, whole CI test list | 127 of 127 bins on commit f62d9b2 | `make coverage` |
-| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 17.7 minutes and 77 CPU-minutes on commit f62d9b2 with an empty HOME (lint, elaboration and proofs 8, mutants 23, tests 45), 384 passed, 0 failed, ten listed known failures | `.ci/run` |
+| Line and branch coverage of the RTL, whole CI test list (target 90%) | 98.9% of lines, 98.3% of branches on commit 37e911e | `make coverage` |
+| Test plan cover points, whole CI test list | 127 of 127 bins on commit 37e911e | `make coverage` |
+| CI from a clean clone, eight cores (limit 150 CPU-minutes) | 28.3 minutes and 148 CPU-minutes on commit 37e911e with an empty HOME (lint, elaboration and proofs 17, mutants 44, tests 86), 415 passed, 0 failed, ten listed known failures; 17.7 minutes and 77 CPU-minutes on commit f62d9b2 on another machine | `.ci/run` |
 | Mutants | 31 rows: 27 killed, 2 proved equivalent (M21 and M38, `make equiv`), 2 waived (M01 and M31), none surviving | `make mutants` |
 
 ## Known issues
