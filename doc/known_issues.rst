@@ -737,14 +737,14 @@ fixed.
 5. Checks Not Run
 =================
 
-* On the revision that holds the full-grid widths, the pass-table head
-  reads, the early refusal and the registered ``irq``: ``make perf``, ``make
-  synth`` of ``hd_rate``, ``hd_t2`` and the whole encoder (each was
-  synthesized on its own branch before the merge), ``make regress`` (of its
-  new lines only ``grid_random_s1``, ``fill_sweep_s1_400`` and
-  ``fill_sweep_s2_400`` were run, from the built binary; ``grid_random_s3``
-  to ``s10`` were not), ``make pnr`` and ``make gate``. ``.ci/run`` passed
-  on commit f62d9b2 from a clean clone on eight cores with an empty HOME.
+* On the revision that holds the latency-sized pass-table heads and the
+  layout walk beside the load: ``make perf``, ``make synth`` of ``hd_t2``
+  and the whole encoder (``hd_rate`` alone was synthesized on commit
+  d0e009d), ``make regress`` (of its lines only the new ``t2_rg_load_*``,
+  ``rate_bound_sweep_*`` and ``rate_front_load_every`` were run, and they
+  pass; ``grid_random_s3`` to ``s10`` were never run), ``make pnr`` and
+  ``make gate``. ``.ci/run`` passed on commit 37e911e from a clean clone on
+  eight cores with an empty HOME.
 
 * ``make regress`` was run on commit 05ab822 for the top-level, small and
   middle builds (78 of 81 default-build lines pass, every small-build line
