@@ -177,9 +177,9 @@ synth:
 memories:
 	python3 syn/memories.py $(PARAMS_$(or $(B),default))
 
-# The units of at most 40,000 cells through the OpenROAD flow, one at a
-# time (U=ingest for one unit, B=small for the small build's netlists)
-PNR_UNITS := a_rd_arb a_wr_arb b_rd_arb b_wr_arb ingest
+# Every unit through the OpenROAD flow, one at a time, the lane once for all
+# sixteen (U=ingest for one unit, B=small for the small build's netlists)
+PNR_UNITS := a_rd_arb a_wr_arb b_rd_arb b_wr_arb ingest cs ctrl quant dwt cbsched lane t2 rate
 PNR_BUILD  = $(or $(B),default)
 
 pnr:

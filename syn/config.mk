@@ -50,7 +50,7 @@ export MACRO_PLACE_HALO  = 40 40
 export PDN_TCL           = $(HD_ROOT)/syn/pdn.tcl
 export TNS_END_PERCENT   = 100
 export USE_FILL          = 1
-export NUM_CORES        ?= 2
+export NUM_CORES        ?= $(shell nproc)
 
 # Hold checks already carry the clock uncertainty of 0.25 ns, so hold repair
 # aims at 0.1 ns beyond it. The repair may add buffers up to half the

@@ -13,6 +13,8 @@ CLOCK_PERIOD = 15.625
 LANES = 16
 LANE_BUDGET = 60_000
 DESIGN_BUDGET = 1_300_000
+# Cells and flops of each of the rate and packet stages
+STAGE_BUDGETS = {"rate": (90_000, 15_000), "t2": (90_000, 15_000)}
 
 
 def fail(message):
@@ -78,49 +80,6 @@ class Hierarchy:
             macros += count * child_macros
         self.memo[module] = (cells, flops, macros, area)
         return self.memo[module]
-
-
-def instance_path(module):
-    # Elaborated module names end in the instance path, for example
-    # hd_bpc$hd_top.g_lane[0].u_lane.u_bpc.
-    return module.split("$", 1)[1] if "$" in module else module
-
-
-def subunit_rows(hierarchy, module, prefix, depth, rows):
-    groups = {}
-    for child in hierarchy.children(module):
-        path = instance_path(child)
-        local = path[len(prefix) + 1:] if path.startswith(prefix + ".") else path
-        label = re.sub(r"\[\d+\]", "[*]", local)
-        groups.setdefault(label, []).append(child)
-    for label in sorted(groups):
-        members = groups[label]
-        sums = [0, 0, 0, 0.0]
-        for child in members:
-            for index, value in enumerate(hierarchy.totals(child)):
-                sums[index] += value * hierarchy.children(module)[child]
-        count = sum(hierarchy.children(module)[child] for child in members)
-        rows.append((depth, label, count, *sums))
-        subunit_rows(hierarchy, members[0], instance_path(members[0]), depth + 1, rows)
-
-
-def subunit_report(hierarchy, top):
-    rows = []
-    children = list(hierarchy.children(top))
-    prefix = instance_path(children[0]).rsplit(".", 1)[0] if children else ""
-    subunit_rows(hierarchy, top, prefix, 0, rows)
-    cells, flops, macros, area = hierarchy.totals(top)
-    own = hierarchy.modules[top]
-    own_cells = sum(n for t, n in own.get("num_cells_by_type", {}).items()
-                    if t.lstrip("\\") not in hierarchy.modules and not is_macro(t))
-    # A nested row counts one instance of the row above it.
-    lines = [f"{'sub-unit':56} {'count':>5} {'cells':>9} {'flops':>8} {'macros':>6} {'area um2':>12}"]
-    lines.append(f"{top:56} {1:5} {cells:9} {flops:8} {macros:6} {area:12.0f}")
-    lines.append(f"{'  (own logic)':56} {1:5} {own_cells:9}")
-    for depth, label, count, c, f, m, a in rows:
-        name = "  " * (depth + 1) + label
-        lines.append(f"{name:56} {count:5} {c:9} {f:8} {m:6} {a:12.0f}")
-    return "\n".join(lines)
 
 
 # -----------------------------------------------------------------------------
@@ -211,7 +170,6 @@ for unit in units:
         fail(f"{unit}: expected one unit module in the statistics, found {tops}")
     cells, flops, macros, area = hierarchy.totals(tops[0])
     sizes[unit] = (cells, flops, macros, area)
-    (unit_dir / "subunits.txt").write_text(subunit_report(hierarchy, tops[0]) + "\n")
     _, start, end, slack, hold, depth = timing(unit_dir)
     if slack < 0:
         problems.append(f"{unit} has negative setup slack ({slack:.3f} ns)")
@@ -230,6 +188,13 @@ for unit, cells, flops, macros, area, slack, hold, depth, start, end in rows:
 
 if "lane" in sizes and sizes["lane"][0] > LANE_BUDGET:
     problems.append(f"a lane holds {sizes['lane'][0]} cells against a budget of {LANE_BUDGET}")
+for unit, (cell_budget, flop_budget) in STAGE_BUDGETS.items():
+    if unit not in sizes:
+        continue
+    if sizes[unit][0] > cell_budget:
+        problems.append(f"{unit} holds {sizes[unit][0]} cells against a budget of {cell_budget}")
+    if sizes[unit][1] > flop_budget:
+        problems.append(f"{unit} holds {sizes[unit][1]} flops against a budget of {flop_budget}")
 
 print("\nMemories by unit, macro areas from the PDK's LEF sizes")
 for unit, cells, flops, *_ in rows:
@@ -246,11 +211,6 @@ for unit, *_ in rows:
     if budget is not None and entry["area_mm2"] > budget:
         problems.append(f"{unit} holds {entry['area_mm2']:.2f} mm2 of macros against a budget "
                         f"of {budget} mm2")
-
-for unit in units:
-    if unit == "lane":
-        print(f"\nSub-units of {unit}")
-        print((build / unit / "subunits.txt").read_text().rstrip())
 
 if "top" in units:
     top_dir = build / "top"

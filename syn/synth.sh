@@ -116,9 +116,9 @@ python3 syn/memories.py $params --json "$build/memories.json" > "$build/memories
 # Unit synthesis and timing
 # -----------------------------------------------------------------------------
 
-# The hierarchy below each unit is kept, so that the size of every sub-unit
-# can be reported, and the unit netlists are later assembled into hd_top.
-# Kogge-Stone carry chains replace the default ripple adders before mapping.
+# Each unit is flattened before mapping, so that constants and unread
+# outputs of its sub-units are removed across their boundaries. Kogge-Stone
+# carry trees replace the default adders before mapping.
 run_unit() {
   local unit=$1
   local dir=$build/$unit
@@ -136,6 +136,7 @@ run_unit() {
     yosys -q -l "$dir/yosys.log" -p "read_rtlil $build/elab.il; \
       hierarchy -top ${instance[$unit]}; \
       rename -top $top; \
+      flatten; \
       synth -top $top -run begin:fine; \
       select t:\$mem_v2; \
       write_json -selected $dir/memories.json; \
