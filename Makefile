@@ -193,7 +193,7 @@ pnr:
 # The unit netlists of each build go to build/syn_<build>, apart from those
 # of make synth, and make gate shares the small build's folder.
 pnr-%:
-	BUILD_DIR=$(CURDIR)/$(BUILD)/syn_$(PNR_BUILD) \
+	BUILD_DIR=$(CURDIR)/$(BUILD)/syn_$(PNR_BUILD) SYNTH_SUMMARY=0 \
 	  SYNTH_PARAMS="$(subst -G,-G ,$(PARAMS_$(PNR_BUILD)))" syn/synth.sh $*
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(PNR_BUILD) \

@@ -286,4 +286,8 @@ done
 # Summary
 # -----------------------------------------------------------------------------
 
+# The layout runs take the unit netlists alone. Their budget and slack
+# checks are those of make synth, so the summary is left to that target.
+[ "${SYNTH_SUMMARY:-1}" = 1 ] || exit 0
+
 python3 syn/summary.py "$build" "${units[@]}" | tee "$build/summary.txt"
