@@ -528,9 +528,10 @@ section 11.
 11. Area and Timing
 ===================
 
-The coder is synthesized inside one lane by ``syn/synth.sh lane`` (``make
-synth U=lane``), which keeps the hierarchy so that each sub-unit is counted
-on its own. Cell counts are standard cells including flops, with the SRAM
+The coder was synthesized inside one lane by ``make synth U=lane`` while
+that target still kept the hierarchy, so that each sub-unit was counted on
+its own. The target now flattens each unit (Hoddesdon-J2K Implementation,
+section 3.1), and the figures below predate that change. Cell counts are standard cells including flops, with the SRAM
 macros left out. The eight-bank coder of the revision before and the coder
 of this revision give the figures below, each from one run.
 

@@ -15,7 +15,7 @@ Simulation never defines ``HD_MACROS``, so every test runs the behavioural
 arrays.
 
 ``make synth`` elaborates the whole encoder once, synthesizes each distinct
-unit to standard cells with its hierarchy kept, times each unit, and then
+unit to standard cells as one flat netlist, times each unit, and then
 times the default build of ``hd_top`` from the timing models of the units,
 all at the slow corner (1.08 V, 125 C) against the 64 MHz clock. ``make pnr``
 takes the units one at a time through the OpenROAD flow to a routed layout
@@ -142,7 +142,9 @@ vector and the flow accepts it.
 ``rtl/hd_top.f``, ``hd_ram_macro_pkg`` and the two macro tiling modules with
 Yosys and ``read_slang``, keeping the hierarchy, with the Liberty views of
 the macros loaded as black boxes. Each unit is then taken from that
-hierarchy and mapped with its sub-units kept as modules. Adders are built as
+hierarchy, flattened and mapped. Flattening lets constants and unread
+outputs of a sub-unit be removed across its boundary, which takes about a
+fifth of the cells and flops out of the lane. Adders are built as
 Kogge-Stone carry trees, flops are mapped with ``dfflibmap`` and the logic
 with ``abc`` at a 15,625 ps target, all against the slow standard-cell
 Liberty. A unit that holds a flop array of more than 4,096 bits fails,
@@ -192,7 +194,8 @@ The script fails when a tool, the PDK or a macro library is missing, when a
 unit fails to synthesize or time, when a report section or a statistics
 file is missing, when any unit or the assembled encoder has negative setup
 slack, when a lane holds more than 60,000 cells or the default build more
-than 1.3 million, and when a macro budget of section 2.4 is missed. The
+than 1.3 million, when ``hd_rate`` or ``hd_t2`` holds more than 90,000
+cells or 15,000 flops, and when a macro budget of section 2.4 is missed. The
 results are in ``build/syn``, one folder a unit and ``top`` for the
 assembled encoder, with ``summary.txt`` beside them. The
 summary lists each unit with its worst setup path, the encoder by unit with
@@ -207,11 +210,6 @@ and macro area of each, and then the macro area of every unit against its
 budget. With ``top`` it gives the macro total of the default build against
 45 mm². The run fails when a unit's netlist holds another number of macros
 than its memory table, and when a macro budget is missed.
-
-Every unit folder holds ``subunits.txt``, the cells, flops, macros and area
-of every sub-unit of the unit, indented by level, with instances of a
-generate loop summed on one line (``g_bank[*].u_coef``). The summary repeats
-the table of the lane.
 
 A subset of units can be given on the command line (``syn/synth.sh lane
 cs``), and ``top`` runs the assembly from the unit models already in the
