@@ -140,22 +140,28 @@ module hd_t2_level_chk
   import hd_t2_pkg::*;
 #(
     parameter int unsigned LEVEL = 0,
-    parameter int unsigned NODES = 1
+    parameter int unsigned NODES = 1,
+    parameter bit          TRIAL = 1'b0
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          flush,
-    input logic                          held_active,
-    input logic         [    NODE_W-1:0] held_addr,
-    input logic                          held_code_zbp,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           flush,
+    input logic                           advance,
+    input logic                           held_valid,
+    input hd_coder_op_e                   held_op,
+    input logic                           held_trial,
+    input logic                           held_restart,
+    input logic                           held_active,
+    input logic         [     NODE_W-1:0] held_addr,
+    input logic                           held_code_zbp,
     input logic         [ZBP_VALUE_W-1:0] zbp_value,
     input logic         [ZBP_VALUE_W-1:0] zbp_out,
-    input logic                          rd_need,
-    input logic         [    NODE_W-1:0] rd_addr,
-    input logic                          wb_valid,
-    input logic                          wb_now,
-    input logic                          wb_defer,
-    input logic         [    NODE_W-1:0] wb_addr
+    input logic                           rd_need,
+    input logic         [     NODE_W-1:0] rd_addr,
+    input logic                           wb_valid,
+    input logic                           wb_now,
+    input logic                           wb_defer,
+    input logic         [     NODE_W-1:0] wb_addr
 );
 
   default clocking cb @(posedge clk);
@@ -181,15 +187,52 @@ module hd_t2_level_chk
   a_zbp_laid_out :
   assert property (held_active && held_code_zbp |-> zbp_value != ZBP_NONE && zbp_out == zbp_value);
 
+  // A trial keeps no number in the node words, so every trial step of a
+  // node must follow the step that started the node's trial copy in the
+  // same trial. The trials are counted here as they pass the level.
+  if (TRIAL) begin : g_trial
+
+    int unsigned trial_count;
+    int unsigned started     [NODES];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        trial_count <= 1;
+        for (int i = 0; i < int'(NODES); i++) begin
+          started[i] <= 0;
+        end
+      end else if (flush) begin
+        trial_count <= trial_count + 1;
+      end else if (advance && held_valid) begin
+        if (held_op == COP_TRIAL) begin
+          trial_count <= trial_count + 1;
+        end else if (held_active && held_trial && held_restart) begin
+          started[held_addr] <= trial_count;
+        end
+      end
+    end
+
+    a_trial_started :
+    assert property (advance && held_active && held_trial && !held_restart |->
+                     started[held_addr] == trial_count);
+
+  end
+
 endmodule
 
 bind hd_t2_level hd_t2_level_chk #(
     .LEVEL(LEVEL),
-    .NODES(NODES)
+    .NODES(NODES),
+    .TRIAL(TRIAL)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .flush        (flush),
+    .advance      (advance),
+    .held_valid   (held_valid),
+    .held_op      (held.beat.op),
+    .held_trial   (held.beat.trial),
+    .held_restart (held_fresh[LEVEL] && !held.layout),
     .held_active  (held_active),
     .held_addr    (held.addr[LEVEL]),
     .held_code_zbp(held.code_zbp),

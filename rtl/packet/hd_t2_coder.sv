@@ -22,7 +22,6 @@ module hd_t2_coder
   localparam int unsigned FIELD_W = 40;
   localparam int unsigned BEAT_W = HEAD_W + SEGS_BEAT * FIELD_W;
   localparam int unsigned BEAT_LEN_W = $clog2(BEAT_W + 1);
-  localparam int unsigned TAG_W = TRIAL ? TRIAL_W : 1;
 
   // ---------------------------------------------------------------------------
   // Pipeline control
@@ -33,15 +32,14 @@ module hd_t2_coder
     ST_RUN
   } state_e;
 
-  state_e             state;
-  logic               advance;
-  logic               tree_busy;
-  logic   [TAG_W-1:0] trial_number;
-  logic               accept;
+  state_e state;
+  logic   advance;
+  logic   tree_busy;
+  logic   accept;
 
-  // A clear or a new trial waits for the tree levels to empty, because the
-  // operations still in them read and stamp nodes with the trial number, and
-  // a clear drops the node each level holds.
+  // A clear or a new trial waits for the tree levels to empty. A clear drops
+  // the node each level holds, and the steps of a trial never share the
+  // levels with those of the trial before.
   assign in.ready = advance && !((in.op inside {COP_CLEAR, COP_TRIAL}) && tree_busy);
   assign accept   = in.valid && in.ready;
 
@@ -135,10 +133,12 @@ module hd_t2_coder
   // A layout walk visits the blocks of a band in raster order, once a tile
   // before any other walk, so its step at a node's first block, whose
   // coordinates are multiples of the node size, is the node's first step of
-  // the tile.
+  // the tile. A trial's marking walk visits every block of its packet in the
+  // same order before any other step of the trial, so its step there is the
+  // node's first step of the trial.
   always_comb begin
     for (int k = 0; k < int'(LEVELS); k++) begin
-      in_fresh[k] = (in.op == COP_LAYOUT) &&
+      in_fresh[k] = (in.op == COP_LAYOUT || (TRIAL && in.op == COP_MARK && in.trial)) &&
                     ((in.x & ((CELL_W'(1) << k) - 1'b1)) == '0) &&
                     ((in.y & ((CELL_W'(1) << k) - 1'b1)) == '0);
     end
@@ -208,36 +208,21 @@ module hd_t2_coder
         .LEVELS(LEVELS),
         .TRIAL (TRIAL)
     ) u_level (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .flush       (flush),
-        .advance     (advance),
-        .clear       (clear_now),
-        .trial_number(trial_number),
-        .in_valid    (stage_valid[k+1]),
-        .in          (stage[k+1]),
-        .in_fresh    (stage_fresh[k+1]),
-        .out_valid   (stage_valid[k]),
-        .out         (stage[k]),
-        .out_fresh   (stage_fresh[k])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .advance  (advance),
+        .clear    (clear_now),
+        .in_valid (stage_valid[k+1]),
+        .in       (stage[k+1]),
+        .in_fresh (stage_fresh[k+1]),
+        .out_valid(stage_valid[k]),
+        .out      (stage[k]),
+        .out_fresh(stage_fresh[k])
     );
   end
 
   assign tree_busy = a_valid || (|stage_valid[LEVELS-1:0]);
-
-  // ---------------------------------------------------------------------------
-  // Trial number
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      trial_number <= '0;
-    end else if (accept && in.op == COP_CLEAR) begin
-      trial_number <= '0;
-    end else if (accept && in.op == COP_TRIAL) begin
-      trial_number <= trial_number + 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Header fields

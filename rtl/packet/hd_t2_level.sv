@@ -11,8 +11,7 @@ module hd_t2_level
     // nodes of this level, at most one address beyond the last node
     parameter  int unsigned NODES  = 1,
     parameter  int unsigned LEVELS = TREE_LEVELS,
-    parameter  bit          TRIAL  = 1'b0,
-    localparam int unsigned TAG_W  = TRIAL ? TRIAL_W : 1
+    parameter  bit          TRIAL  = 1'b0
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -20,11 +19,11 @@ module hd_t2_level
     input  logic                           advance,
     // a clear drops the cached node, whose tile has ended
     input  logic                           clear,
-    input  logic           [    TAG_W-1:0] trial_number,
     input  logic                           in_valid,
     input  hd_coder_tree_t                 in,
     // per level: a layout step at the first block of the node, which starts
-    // the node afresh
+    // the node afresh, or a trial's marking step there, which starts the
+    // node's trial copy
     input  logic           [   LEVELS-1:0] in_fresh,
     output logic                           out_valid,
     output hd_coder_tree_t                 out,
@@ -48,7 +47,9 @@ module hd_t2_level
     logic                    incl_known;
   } node_store_t;
 
-  // A trial never lays out, so its copy holds what marking and coding change
+  // A trial never lays out, so its copy holds what marking and coding change.
+  // The copy is started from the committed node at the node's first step of
+  // each trial, so no trial number is kept with it.
   typedef struct packed {
     logic                    zbp_known;
     logic [INCL_VALUE_W-1:0] incl_value;
@@ -58,16 +59,15 @@ module hd_t2_level
 
   localparam int unsigned NODE_S_W = $bits(node_store_t);
   localparam int unsigned TRIAL_S_W = $bits(trial_store_t);
-  localparam int unsigned WORD_W = TRIAL ? TAG_W + TRIAL_S_W + NODE_S_W : NODE_S_W;
+  localparam int unsigned WORD_W = TRIAL ? TRIAL_S_W + NODE_S_W : NODE_S_W;
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    trial_store_t     trial;
-    node_store_t      node;
+    trial_store_t trial;
+    node_store_t  node;
   } word_t;
 
   function automatic logic [WORD_W-1:0] pack_word(input word_t w);
-    if (TRIAL) return WORD_W'({w.tag, w.trial, w.node});
+    if (TRIAL) return WORD_W'({w.trial, w.node});
     return WORD_W'(w.node);
   endfunction
 
@@ -75,9 +75,8 @@ module hd_t2_level
     word_t w;
     w.node = bits[NODE_S_W-1:0];
     if (TRIAL) begin
-      {w.tag, w.trial} = (TAG_W + TRIAL_S_W)'(bits >> NODE_S_W);
+      w.trial = TRIAL_S_W'(bits >> NODE_S_W);
     end else begin
-      w.tag   = '0;
       w.trial = '0;
     end
     return w;
@@ -187,6 +186,7 @@ module hd_t2_level
   word_t                 word_new;
   hd_node_t              node;
   hd_node_t              node_new;
+  logic                  restart;
   logic                  use_trial;
   logic                  changes;
   hd_coder_tree_t        next;
@@ -206,13 +206,15 @@ module hd_t2_level
   // Word of the held step: from its bank or from the cache
   always_comb begin
     word = unpack_word(held_read ? bank_rdata[held.addr[LEVEL][0]] : cur_word);
-    if (held_fresh[LEVEL]) begin
+    if (held_fresh[LEVEL] && held.layout) begin
       word       = '0;
       word.node  = narrow(NODE_CLEAR);
     end
   end
 
-  assign use_trial = TRIAL && held.beat.trial && (word.tag == trial_number);
+  // The trial copy is read from the second step of the node in a trial on
+  assign restart   = TRIAL && held_fresh[LEVEL] && !held.layout;
+  assign use_trial = TRIAL && held.beat.trial && !restart;
   always_comb begin
     node = expand(word.node);
     if (use_trial) begin
@@ -297,15 +299,15 @@ module hd_t2_level
     end
   end
 
-  // A trial writes its copy, tagged with the trial number; a layout, which a
-  // trial never is, and every other step write the committed node.
-  assign changes = held.layout || held.mark || held.code_incl;
+  // A trial writes its copy, and starts it even where the step changes
+  // nothing; a layout, which a trial never is, and every other step write
+  // the committed node.
+  assign changes = held.layout || held.mark || held.code_incl || restart;
 
   always_comb begin
     word_new = word;
     if (changes) begin
       if (TRIAL && held.beat.trial && !held.layout) begin
-        word_new.tag              = trial_number;
         word_new.trial.zbp_known  = node_new.zbp_known;
         word_new.trial.incl_value = node_new.incl_value;
         word_new.trial.incl_low   = node_new.incl_low;

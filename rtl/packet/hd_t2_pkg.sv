@@ -75,7 +75,6 @@ package hd_t2_pkg;
 
   localparam int unsigned SEGS_BEAT = 4;
   localparam int unsigned SEG_W = $clog2(SEGS_BEAT + 1);
-  localparam int unsigned TRIAL_W = 18;
   localparam int unsigned PACK_W = 48;
 
   typedef enum logic [2:0] {

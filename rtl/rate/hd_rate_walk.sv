@@ -572,9 +572,9 @@ module hd_rate_walk
           end
         end
 
-        // The coder stamps node writes with the trial number current at
-        // the write, so the kept packet must leave the coder before the next
-        // trial starts. The source passes the packet end on first.
+        // The kept packet leaves the coder before the next trial starts,
+        // because the coder takes a trial only with its tree levels empty.
+        // The source passes the packet end on first.
         WALK_DRAIN: begin
           if (walk.ready) begin
             drained <= 1'b1;
