@@ -20,8 +20,6 @@ module hd_rate_cache
 );
 
   localparam int unsigned BANKS = 4;
-  localparam int unsigned DEPTH = ENTRIES / BANKS;
-  localparam int unsigned ROW_W = INDEX_W - 2;
 
   // ---------------------------------------------------------------------------
   // Stored entries
@@ -66,34 +64,48 @@ module hd_rate_cache
   // Bank addresses
   // ---------------------------------------------------------------------------
 
-  // Consecutive entries sit in consecutive banks, so two written or four read
-  // entries never meet in one bank.
-  logic [INDEX_W-1:0]               wr_next;
-  logic [  BANKS-1:0]               bank_en;
-  logic [  BANKS-1:0]               bank_we;
-  logic [  BANKS-1:0][   ROW_W-1:0] bank_addr;
-  logic [  BANKS-1:0][STORED_W-1:0] bank_wdata;
-  logic [  BANKS-1:0][STORED_W-1:0] bank_rdata;
-  logic [        1:0]               rd_rotate;
+  // Two consecutive entries share a word, so the banks fill the PDK's 64-bit
+  // macros, and consecutive words sit in consecutive banks. The four entries
+  // of a read span at most three words, and the two of a write at most two,
+  // so they never meet in one bank.
+  localparam int unsigned WORDS = ENTRIES / 2;
+  localparam int unsigned WORD_W = INDEX_W - 1;
+  localparam int unsigned ROWS = WORDS / BANKS;
+  localparam int unsigned ROW_W = WORD_W - 2;
+
+  logic [INDEX_W-1:0]                          wr_next;
+  logic [ WORD_W-1:0]                          rd_word;
+  logic [  BANKS-1:0]                          bank_en;
+  logic [  BANKS-1:0]                          bank_we;
+  logic [  BANKS-1:0][ROW_W-1:0]               bank_addr;
+  logic [  BANKS-1:0][      1:0][STORED_W-1:0] bank_wdata;
+  logic [  BANKS-1:0][      1:0][STORED_W-1:0] bank_wmask;
+  logic [  BANKS-1:0][      1:0][STORED_W-1:0] bank_rdata;
+  logic [        2:0]                          rd_rotate;
 
   assign wr_next = wr_index + 1'b1;
+  assign rd_word = rd_index[INDEX_W-1:1];
 
   always_comb begin
     for (int b = 0; b < int'(BANKS); b++) begin
       bank_en[b]    = rd_en;
       bank_we[b]    = 1'b0;
-      bank_addr[b]  = rd_index[INDEX_W-1:2] + ROW_W'(b < int'(rd_index[1:0]));
-      bank_wdata[b] = narrow_entry(wr_data[0]);
-      if (wr_en[0] && int'(wr_index[1:0]) == b) begin
-        bank_en[b]   = 1'b1;
-        bank_we[b]   = 1'b1;
-        bank_addr[b] = wr_index[INDEX_W-1:2];
+      bank_addr[b]  = rd_word[WORD_W-1:2] + ROW_W'(b < int'(rd_word[1:0]));
+      bank_wdata[b] = '0;
+      bank_wmask[b] = '0;
+      if (wr_en[0] && int'(wr_index[2:1]) == b) begin
+        bank_en[b]                 = 1'b1;
+        bank_we[b]                 = 1'b1;
+        bank_addr[b]               = wr_index[INDEX_W-1:3];
+        bank_wdata[b][wr_index[0]] = narrow_entry(wr_data[0]);
+        bank_wmask[b][wr_index[0]] = '1;
       end
-      if (wr_en[1] && int'(wr_next[1:0]) == b) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = wr_next[INDEX_W-1:2];
-        bank_wdata[b] = narrow_entry(wr_data[1]);
+      if (wr_en[1] && int'(wr_next[2:1]) == b) begin
+        bank_en[b]                = 1'b1;
+        bank_we[b]                = 1'b1;
+        bank_addr[b]              = wr_next[INDEX_W-1:3];
+        bank_wdata[b][wr_next[0]] = narrow_entry(wr_data[1]);
+        bank_wmask[b][wr_next[0]] = '1;
       end
     end
   end
@@ -104,16 +116,15 @@ module hd_rate_cache
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     hd_ram_1p #(
-        .WIDTH (STORED_W),
-        .DEPTH (DEPTH),
-        .MASKED(1'b0)
+        .WIDTH(2 * STORED_W),
+        .DEPTH(ROWS)
     ) u_bank (
         .clk  (clk),
         .en   (bank_en[b]),
         .we   (bank_we[b]),
         .addr (bank_addr[b]),
         .wdata(bank_wdata[b]),
-        .wmask('1),
+        .wmask(bank_wmask[b]),
         .rdata(bank_rdata[b])
     );
   end
@@ -124,13 +135,16 @@ module hd_rate_cache
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      rd_rotate <= rd_index[1:0];
+      rd_rotate <= rd_index[2:0];
     end
   end
 
+  // Entry j of the read lies in word (rotate + j) / 2, half (rotate + j) % 2
   always_comb begin
     for (int j = 0; j < int'(BANKS); j++) begin
-      rd_data[j] = widen_entry(bank_rdata[2'(rd_rotate+2'(j))]);
+      logic [2:0] at;
+      at         = rd_rotate + 3'(j);
+      rd_data[j] = widen_entry(bank_rdata[at[2:1]][at[0]]);
     end
   end
 

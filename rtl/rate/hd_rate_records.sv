@@ -36,6 +36,8 @@ module hd_rate_records
   // byte counts lie within a block's code-byte area, as in the slots
   localparam int unsigned STORED_LEN_W = 15;
   localparam int unsigned RECORD_BITS = 4 + BLOCK_W + PASS_W + STORED_LEN_W;
+  localparam int unsigned PAIR_W = 32;
+  localparam int unsigned REST_W = RECORD_BITS - PAIR_W;
 
   logic                   held;
   logic [RECORD_BITS-1:0] held_record;
@@ -58,19 +60,50 @@ module hd_rate_records
   end
 
   // The commit sweep writes every record before the offer reads the first,
-  // so one port serves both.
+  // so one port serves both. The low bits of two records share a word, so
+  // that the wide memory fills the PDK's 2,048-word macros, and the upper
+  // bits are kept apart.
+  logic [RECORD_W-1:0]             index;
+  logic                            index_odd;
+  logic [         1:0][PAIR_W-1:0] pair_wmask;
+  logic [         1:0][PAIR_W-1:0] pair_rdata;
+
+  assign index = held ? written[RECORD_W-1:0] : offered[RECORD_W-1:0];
+  assign pair_wmask = {{PAIR_W{index[0]}}, {PAIR_W{!index[0]}}};
+
+  always_ff @(posedge clk) begin
+    if (read) begin
+      index_odd <= index[0];
+    end
+  end
+
   hd_ram_1p #(
-      .WIDTH (RECORD_BITS),
-      .DEPTH (RECORDS),
-      .MASKED(1'b0)
-  ) u_records (
+      .WIDTH(2 * PAIR_W),
+      .DEPTH(RECORDS / 2)
+  ) u_pairs (
       .clk  (clk),
       .en   (read || held),
       .we   (held),
-      .addr (held ? written[RECORD_W-1:0] : offered[RECORD_W-1:0]),
-      .wdata(held_record),
+      .addr (index[RECORD_W-1:1]),
+      .wdata({2{held_record[PAIR_W-1:0]}}),
+      .wmask(pair_wmask),
+      .rdata(pair_rdata)
+  );
+
+  assign record[PAIR_W-1:0] = pair_rdata[index_odd];
+
+  hd_ram_1p #(
+      .WIDTH (REST_W),
+      .DEPTH (RECORDS),
+      .MASKED(1'b0)
+  ) u_rests (
+      .clk  (clk),
+      .en   (read || held),
+      .we   (held),
+      .addr (index),
+      .wdata(held_record[RECORD_BITS-1:PAIR_W]),
       .wmask('1),
-      .rdata(record)
+      .rdata(record[RECORD_BITS-1:PAIR_W])
   );
 
   assign free        = (BLOCK_W + 1)'(RECORDS) - (BLOCK_W + 1)'(written);
