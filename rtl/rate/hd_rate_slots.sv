@@ -35,6 +35,7 @@ module hd_rate_slots
     input  logic                          mark_write,
     input  logic           [ BLOCK_W-1:0] mark_block,
     input  hd_rate_slot_t                 mark_slot,
+    input  logic           [  PASS_W-1:0] mark_lo_passes,
     input  logic                          sent_write,
     // block moved by a fill step, and its new point
     input  logic                          fill_mark,
@@ -47,6 +48,8 @@ module hd_rate_slots
 );
 
   localparam int unsigned SLOTS = 3;
+  // memories of whole slots, for the upper and the trial slot
+  localparam int unsigned FULL = 2;
   // a third queue entry leaves fewer clocks lost to queue stalls
   localparam int unsigned WRITE_QUEUE = 3;
   // The source decides on the read data in the clock it arrives, which a
@@ -141,7 +144,6 @@ module hd_rate_slots
   logic           [   SLOTS-1:0] slot_wr_en;
   logic           [ BLOCK_W-1:0] slot_wr_addr;
   hd_rate_slot_t  [   SLOTS-1:0] slot_wr_data;
-  hd_rate_slot_t  [   SLOTS-1:0] slot_rd_data;
   logic           [FILLED_W-1:0] rec_wr_filled;
   logic                          fill_held;
   logic           [ BLOCK_W-1:0] fill_held_block;
@@ -149,9 +151,8 @@ module hd_rate_slots
   logic                          prep_reading;
   logic                          prep_have;
   logic           [ BLOCK_W-1:0] prep_have_k;
-  logic           [     SLOTS:0] crowded;
+  logic           [    FULL+1:0] crowded;
   block_store_t                  rec_stored;
-  slot_store_t    [   SLOTS-1:0] slot_stored;
 
   // Records and slots are read as the source takes an operation, for the
   // preparation pass, and for the record of a block that a kept fill trial
@@ -182,10 +183,64 @@ module hd_rate_slots
       .wr_en  (rec_wr_en),
       .wr_addr(rec_wr_addr),
       .wr_data(narrow_block(rec_wr_data, rec_wr_filled)),
-      .crowded(crowded[SLOTS])
+      .crowded(crowded[FULL+1])
   );
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+  // Only the pass count of the lower slot is ever read, so two memories
+  // hold whole slots, the upper and the trial one, and a narrow one the
+  // lower pass count. A kept trial swaps the two whole memories. A rejected
+  // bisection trial leaves its contribution in the trial memory as the new
+  // lower slot, and its pass count is read there until the block is marked
+  // again, when the mark writes the count to the narrow memory beside the
+  // trial that replaces it. Every rejection toggles a flag stored with the
+  // count, so a count written before the last rejection is known as old. A
+  // bisection sweep marks every block, so no count is two rejections old.
+  typedef struct packed {
+    logic              flag;
+    logic [PASS_W-1:0] passes;
+  } lower_store_t;
+
+  logic                       hi_memory;
+  logic                       hi_memory_q;
+  logic                       lower_flag;
+  logic                       lower_flag_q;
+  logic          [       1:0] role_hi_q;
+  logic          [       1:0] role_lo_q;
+  logic          [  FULL-1:0] full_wr_en;
+  hd_rate_slot_t [  FULL-1:0] full_wr_data;
+  slot_store_t   [  FULL-1:0] full_stored;
+  hd_rate_slot_t [  FULL-1:0] full_rd_data;
+  logic                       lower_wr_en;
+  logic          [PASS_W-1:0] lower_wr_passes;
+  lower_store_t               lower_stored;
+
+  // The roles change together, so a change of the upper role is a kept
+  // trial and a change of the lower role a rejected one.
+  assign hi_memory  = hi_memory_q ^ (role_hi != role_hi_q);
+  assign lower_flag = lower_flag_q ^ (role_lo != role_lo_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      role_hi_q    <= 2'd0;
+      role_lo_q    <= 2'd1;
+      hi_memory_q  <= 1'b0;
+      lower_flag_q <= 1'b0;
+    end else begin
+      role_hi_q    <= role_hi;
+      role_lo_q    <= role_lo;
+      hi_memory_q  <= hi_memory;
+      lower_flag_q <= lower_flag;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < int'(FULL); f++) begin
+      full_wr_en[f]   = (1'(f) == hi_memory) ? slot_wr_en[role_hi] : slot_wr_en[role_trial];
+      full_wr_data[f] = (1'(f) == hi_memory) ? slot_wr_data[role_hi] : slot_wr_data[role_trial];
+    end
+  end
+
+  for (genvar f = 0; f < FULL; f++) begin : g_slot
     hd_ram_banked #(
         .WIDTH    ($bits(slot_store_t)),
         .DEPTH    (BLOCKS_MAX),
@@ -196,23 +251,45 @@ module hd_rate_slots
         .rst_n  (rst_n),
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
-        .rd_data(slot_stored[s]),
-        .wr_en  (slot_wr_en[s]),
+        .rd_data(full_stored[f]),
+        .wr_en  (full_wr_en[f]),
         .wr_addr(slot_wr_addr),
-        .wr_data(narrow_slot(slot_wr_data[s])),
-        .crowded(crowded[s])
+        .wr_data(narrow_slot(full_wr_data[f])),
+        .crowded(crowded[f])
     );
 
-    assign slot_rd_data[s] = widen_slot(slot_stored[s]);
+    assign full_rd_data[f] = widen_slot(full_stored[f]);
   end
+
+  hd_ram_banked #(
+      .WIDTH    ($bits(lower_store_t)),
+      .DEPTH    (BLOCKS_MAX),
+      .QUEUE    (WRITE_QUEUE),
+      .DEPTH_MAX(MACRO_DEPTH_MAX)
+  ) u_lower (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(lower_stored),
+      .wr_en  (lower_wr_en),
+      .wr_addr(slot_wr_addr),
+      .wr_data({lower_flag, lower_wr_passes}),
+      .crowded(crowded[FULL])
+  );
 
   assign rec = widen_block(rec_stored);
 
   assign filled = rec_stored.filled;
 
-  assign hi_slot = slot_rd_data[role_hi];
-  assign lo_slot = slot_rd_data[role_lo];
-  assign trial_slot = slot_rd_data[role_trial];
+  assign hi_slot = full_rd_data[hi_memory];
+  assign trial_slot = full_rd_data[!hi_memory];
+
+  always_comb begin
+    lo_slot = '0;
+    lo_slot.passes = (lower_stored.flag == lower_flag) ? lower_stored.passes :
+                                                         full_rd_data[!hi_memory].passes;
+  end
 
   // ---------------------------------------------------------------------------
   // Preparation between layers
@@ -299,13 +376,15 @@ module hd_rate_slots
   // fill trial moves its one block's upper slot. A committed block moves its
   // sent end and Lblock on a clock later.
   always_comb begin
-    slot_wr_en    = '0;
-    slot_wr_addr  = mark_block;
-    slot_wr_data  = '0;
-    rec_wr_en     = 1'b0;
-    rec_wr_addr   = mark_block;
-    rec_wr_data   = rec;
-    rec_wr_filled = filled;
+    slot_wr_en      = '0;
+    slot_wr_addr    = mark_block;
+    slot_wr_data    = '0;
+    lower_wr_en     = 1'b0;
+    lower_wr_passes = mark_lo_passes;
+    rec_wr_en       = 1'b0;
+    rec_wr_addr     = mark_block;
+    rec_wr_data     = rec;
+    rec_wr_filled   = filled;
 
     if (prep_have) begin
       slot_wr_addr          = prep_have_k;
@@ -313,9 +392,12 @@ module hd_rate_slots
       slot_wr_en[role_lo]   = 1'b1;
       slot_wr_data[role_hi] = slot_empty(rec.sent_passes, rec.sent_bytes);
       slot_wr_data[role_lo] = slot_empty(rec.passes, '0);
+      lower_wr_en           = 1'b1;
+      lower_wr_passes       = rec.passes;
     end else if (mark_write) begin
       slot_wr_en[role_trial]   = 1'b1;
       slot_wr_data[role_trial] = mark_slot;
+      lower_wr_en              = 1'b1;
     end else if (fill_mark) begin
       slot_wr_addr          = fill_mark_block;
       slot_wr_en[role_hi]   = 1'b1;

@@ -231,6 +231,7 @@ module hd_rate_source
       .mark_write      (cur_done && cur_op == COP_MARK),
       .mark_block      (cur_block),
       .mark_slot       (mark_result),
+      .mark_lo_passes  (lo_passes),
       .sent_write      (cur_done && cur_op == COP_CODE && commit && contributes),
       .fill_mark       (fill_mark),
       .fill_mark_block (fill_mark_block),
