@@ -53,8 +53,11 @@ module hd_rate_slots
   // a third queue entry leaves fewer clocks lost to queue stalls
   localparam int unsigned WRITE_QUEUE = 3;
   // The source decides on the read data in the clock it arrives, which a
-  // 2,048-word macro delivers 1.7 ns later than a 1,024-word one.
+  // 2,048-word macro delivers 1.7 ns later than a 1,024-word one. The slots
+  // feed the longest paths, the Lblock width of a contribution among them,
+  // so they take 512-word macros, which deliver 0.9 ns sooner still.
   localparam int unsigned MACRO_DEPTH_MAX = 1024;
+  localparam int unsigned SLOT_DEPTH_MAX = 512;
 
   // ---------------------------------------------------------------------------
   // Stored words
@@ -245,7 +248,7 @@ module hd_rate_slots
         .WIDTH    ($bits(slot_store_t)),
         .DEPTH    (BLOCKS_MAX),
         .QUEUE    (WRITE_QUEUE),
-        .DEPTH_MAX(MACRO_DEPTH_MAX)
+        .DEPTH_MAX(SLOT_DEPTH_MAX)
     ) u_slot (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -265,7 +268,7 @@ module hd_rate_slots
       .WIDTH    ($bits(lower_store_t)),
       .DEPTH    (BLOCKS_MAX),
       .QUEUE    (WRITE_QUEUE),
-      .DEPTH_MAX(MACRO_DEPTH_MAX)
+      .DEPTH_MAX(SLOT_DEPTH_MAX)
   ) u_lower (
       .clk    (clk),
       .rst_n  (rst_n),
