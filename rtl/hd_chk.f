@@ -26,6 +26,7 @@ rtl/chk/hd_rate_perf_chk.sv
 rtl/chk/hd_rate_load_chk.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
+rtl/chk/hd_t2_fetch_chk.sv
 rtl/chk/hd_t2_iter_chk.sv
 rtl/chk/hd_t2_perf_chk.sv
 rtl/chk/hd_t2_fill_chk.sv

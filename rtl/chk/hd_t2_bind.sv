@@ -25,6 +25,9 @@ bind hd_t2 hd_t2_chk u_chk (
     .alloc_valid (alloc.valid),
     .alloc_ready (alloc.ready),
     .finishing   (running && plan_sent && engine_seen && !engine_busy),
+    .engine_busy (engine_busy),
+    .every_pass  (held_every),
+    .threshold   (held_threshold),
     .dry_parts   (held_parts),
     .dry_bytes   (held_bytes),
     .real_parts  (real_parts),
@@ -42,7 +45,28 @@ bind hd_t2 hd_t2_chk u_chk (
     .load_valid  (u_engine.summary_valid),
     .load_passes (u_engine.summary.passes),
     .load_length (u_engine.summary.length),
-    .table_stride(u_engine.layout_q.table_stride)
+    .table_stride(u_engine.layout_q.table_stride),
+    .queue_push  (u_engine.u_ahead.s2_go),
+    .queue_state (u_engine.u_ahead.queue_in.blk),
+    .coder_take  (u_engine.contrib.valid && u_engine.contrib.ready),
+    .coder_op    (u_engine.contrib.op),
+    .coder_packet(u_engine.contrib.packet)
+);
+
+bind hd_t2_fetch hd_t2_fetch_chk #(
+    .REQUESTS(REQUESTS),
+    .BYTES_W (BYTES_W)
+) u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .req_valid  (req_valid),
+    .req_ready  (req_ready),
+    .req_bytes  (req_bytes),
+    .ar_take    (ar_take),
+    .out_take   (out_take),
+    .req_held   (req_held),
+    .req_waiting(req_waiting)
 );
 
 bind hd_t2_coder hd_t2_coder_chk u_chk (
@@ -52,6 +76,12 @@ bind hd_t2_coder hd_t2_coder_chk u_chk (
     .in_valid (in.valid),
     .in_ready (in.ready),
     .in_op    (in.op),
+    .in_first (in.first),
+    .in_new_passes(in.new_passes),
+    .in_lblock(in.lblock),
+    .in_lblock_need(in.lblock_need),
+    .in_seg_count(in.seg_count),
+    .in_seg_length(in.seg_length),
     .tree_busy(tree_busy),
     .out_valid(out.valid),
     .out_ready(out.ready),

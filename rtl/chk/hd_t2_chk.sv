@@ -27,6 +27,9 @@ module hd_t2_chk
     input logic                               alloc_valid,
     input logic                               alloc_ready,
     input logic                               finishing,
+    input logic                               engine_busy,
+    input logic        [LAYERS_MAX-1:0]       every_pass,
+    input logic        [LAYERS_MAX-1:0][SLOPE_W:0] threshold,
     input logic        [    PART_W-1:0]       dry_parts,
     input logic        [ PARTS_MAX-1:0][31:0] dry_bytes,
     input logic        [    PART_W-1:0]       real_parts,
@@ -44,7 +47,12 @@ module hd_t2_chk
     input logic                               load_valid,
     input logic        [    PASS_W-1:0]       load_passes,
     input logic        [           31:0]       load_length,
-    input logic        [          23:0]       table_stride
+    input logic        [          23:0]       table_stride,
+    input logic                               queue_push,
+    input hd_t2_state_t                       queue_state,
+    input logic                               coder_take,
+    input hd_coder_op_e                       coder_op,
+    input logic        [          15:0]       coder_packet
 );
 
   default clocking cb @(posedge clk);
@@ -75,6 +83,31 @@ module hd_t2_chk
   // the allocation taken belongs to the job taken
   a_tok :
   assert property (start |-> job_tok == alloc_tok);
+
+  // the read-ahead queue keeps block state at the block memory's widths
+  a_queue_state_fits :
+  assert property (queue_push |-> state_widen(state_narrow(queue_state)) == queue_state);
+
+  // The header coder numbers the packets of its SOP markers by their opens
+  // since its last clear, which must be the engine's packet count.
+  logic [15:0] opens;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      opens <= '0;
+    end else if (coder_take && coder_op == COP_CLEAR) begin
+      opens <= '0;
+    end else if (coder_take && coder_op == COP_OPEN) begin
+      opens <= opens + 1'b1;
+    end
+  end
+
+  a_packet_number :
+  assert property (coder_take && coder_op == COP_OPEN |-> coder_packet == opens);
+
+  // the engine reads the held allocation through its run
+  a_alloc_stable :
+  assert property (engine_busy |=> $stable(every_pass) && $stable(threshold));
 
   // A block's passes fit its pass table. A longer table overwrites the
   // summary and first entries of the next block, and the two stages then

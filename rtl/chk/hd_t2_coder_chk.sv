@@ -13,6 +13,12 @@ module hd_t2_coder_chk
     input logic                          in_valid,
     input logic                          in_ready,
     input hd_coder_op_e                  in_op,
+    input logic                          in_first,
+    input logic         [    PASS_W-1:0] in_new_passes,
+    input logic         [           4:0] in_lblock,
+    input logic         [           4:0] in_lblock_need,
+    input logic         [     SEG_W-1:0] in_seg_count,
+    input logic         [ SEGS_BEAT-1:0][LEN_W-1:0] in_seg_length,
     input logic                          tree_busy,
     input logic                          out_valid,
     input logic                          out_ready,
@@ -63,6 +69,34 @@ module hd_t2_coder_chk
 
   a_idle_quiet :
   assert property (idle |-> !out_valid);
+
+  // ---------------------------------------------------------------------------
+  // Narrowed fields
+  // ---------------------------------------------------------------------------
+
+  // The coder keeps SEG_LEN_W bits of a segment length and assumes Lblock
+  // at most LBLOCK_MAX, which sizes its segment fields.
+  logic code_first;
+  logic segments_fit;
+
+  assign code_first = in_valid && in_ready && in_op == COP_CODE && in_first;
+
+  always_comb begin
+    segments_fit = 1'b1;
+    for (int i = 0; i < int'(SEGS_BEAT); i++) begin
+      if (32'(i) < 32'(in_seg_count) && (in_seg_length[i] >> SEG_LEN_W) != '0) begin
+        segments_fit = 1'b0;
+      end
+    end
+  end
+
+  a_seg_length_fits :
+  assert property (in_valid && in_ready && in_op == COP_CODE &&
+                   (!in_first || in_new_passes != '0) |-> segments_fit);
+  a_lblock_fits :
+  assert property (code_first |-> in_lblock <= 5'(LBLOCK_MAX));
+  a_lblock_need_fits :
+  assert property (code_first && in_new_passes != '0 |-> in_lblock_need <= 5'(LBLOCK_MAX));
 
   // Every layout step of a tile comes before its first marking or coding
   // step, because a layout step at a node's first block starts the node

@@ -16,7 +16,10 @@ interface hd_t2_contrib_if
   logic                                    sop;
   logic                                    eph;
   logic                                    nonempty;
+  // the coder numbers packets itself, and the bound checker compares
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [         15:0]            packet;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [          4:0]            layer;
 
   // precinct-band, on BAND

@@ -132,6 +132,9 @@ module hd_t2
   // Real run
   // ---------------------------------------------------------------------------
 
+  // The engine reads the held thresholds through its run without a copy of
+  // its own, because the next allocation is taken only after the run ends.
+
   hd_t2_engine u_engine (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -253,7 +253,15 @@ module hd_t2_ahead
   // Steps waiting for their pass entries
   // ---------------------------------------------------------------------------
 
+  // The queue keeps the block state at the widths of the block memory.
+  typedef struct packed {
+    hd_t2_step_t   step;
+    logic          read;
+    hd_t2_stored_t blk;
+  } queued_t;
+
   hd_t2_entry_t               queue_in;
+  queued_t                    queue_out;
   logic [$clog2(ITEMS+1)-1:0] queued;
 
   always_comb begin
@@ -262,7 +270,7 @@ module hd_t2_ahead
   end
 
   hd_fifo #(
-      .WIDTH($bits(hd_t2_entry_t)),
+      .WIDTH($bits(queued_t)),
       .DEPTH(ITEMS)
   ) u_items (
       .clk      (clk),
@@ -270,12 +278,16 @@ module hd_t2_ahead
       .flush    (flush),
       .in_valid (s2_go),
       .in_ready (queue_ready),
-      .in_data  (queue_in),
+      .in_data  (queued_t'{step: queue_in.step, read: queue_in.read, blk: state_narrow(queue_in.blk)}),
       .out_valid(item_valid),
       .out_ready(item_ready),
-      .out_data (item),
+      .out_data (queue_out),
       .count    (queued)
   );
+
+  assign item.step = queue_out.step;
+  assign item.read = queue_out.read;
+  assign item.blk  = state_widen(queue_out.blk);
 
   assign busy = s1_valid || s2_valid || (queued != '0);
 

@@ -18,8 +18,9 @@ module hd_t2_coder
 );
 
   localparam int unsigned LEVELS = TREE_LEVELS;
+  // A segment's length field holds Lblock plus floor(log2 p) bits.
   localparam int unsigned HEAD_W = 136;
-  localparam int unsigned FIELD_W = 40;
+  localparam int unsigned FIELD_W = SEG_LEN_W + 7;
   localparam int unsigned BEAT_W = HEAD_W + SEGS_BEAT * FIELD_W;
   localparam int unsigned BEAT_LEN_W = $clog2(BEAT_W + 1);
   localparam int unsigned TAG_W = TRIAL ? TRIAL_W : 1;
@@ -150,7 +151,7 @@ module hd_t2_coder
     in_beat.sop         = in.sop;
     in_beat.eph         = in.eph;
     in_beat.nonempty    = in.nonempty;
-    in_beat.packet      = in.packet;
+    in_beat.restart     = restart;
     in_beat.layer       = in.layer;
     in_beat.first       = in.first;
     in_beat.last        = in.last;
@@ -160,8 +161,10 @@ module hd_t2_coder
     in_beat.lblock      = in.lblock;
     in_beat.lblock_need = in.lblock_need;
     in_beat.seg_count   = in.seg_count;
-    in_beat.seg_length  = in.seg_length;
     in_beat.seg_log2    = in.seg_log2;
+    for (int i = 0; i < int'(SEGS_BEAT); i++) begin
+      in_beat.seg_length[i] = SEG_LEN_W'(in.seg_length[i]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -224,6 +227,25 @@ module hd_t2_coder
   end
 
   assign tree_busy = a_valid || (|stage_valid[LEVELS-1:0]);
+
+  // ---------------------------------------------------------------------------
+  // Packet numbers
+  // ---------------------------------------------------------------------------
+
+  // Packets are numbered in the order of their opens since the last clear,
+  // which is the order of every stage's packet count. The packer counts
+  // them, so the number does not travel with every beat.
+  logic restart;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      restart <= 1'b1;
+    end else if (accept && in.op == COP_CLEAR) begin
+      restart <= 1'b1;
+    end else if (accept && in.op == COP_OPEN) begin
+      restart <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Trial number
@@ -347,7 +369,7 @@ module hd_t2_coder
 
   function automatic logic [BEAT_W+BEAT_LEN_W-1:0] add_segment(
       input logic [BEAT_W-1:0] bits, input logic [BEAT_LEN_W-1:0] len, input logic enable,
-      input logic [4:0] lblock, input logic [2:0] log2, input logic [LEN_W-1:0] length);
+      input logic [4:0] lblock, input logic [2:0] log2, input logic [SEG_LEN_W-1:0] length);
     logic [5:0] width;
     width = 6'(lblock) + 6'(log2);
     if (enable) begin

@@ -53,8 +53,6 @@ module hd_t2_engine
   /* verilator lint_off UNUSEDSIGNAL */
   hd_slot_layout_t                             layout_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [LAYERS_MAX-1:0]            every_q;
-  logic            [LAYERS_MAX-1:0][SLOPE_W:0] threshold_q;
 
   // ---------------------------------------------------------------------------
   // Geometry, packet order and walk steps
@@ -314,7 +312,7 @@ module hd_t2_engine
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
-      .every       (every_q),
+      .every       (every_pass),
       .table_base  (layout_q.table_base),
       .table_stride(layout_q.table_stride),
       .code_base   (layout_q.code_base),
@@ -349,8 +347,8 @@ module hd_t2_engine
       .rst_n           (rst_n),
       .flush           (flush),
       .start           (state == ST_IDLE && start),
-      .every           (every_q),
-      .threshold       (threshold_q),
+      .every           (every_pass),
+      .threshold       (threshold),
       .item_valid      (item_valid),
       .item_ready      (item_ready),
       .item            (item),
@@ -587,8 +585,6 @@ module hd_t2_engine
           if (start) begin
             job_q        <= job;
             layout_q     <= layout;
-            every_q      <= every_pass;
-            threshold_q  <= threshold;
             state        <= ST_SETUP;
             geom_started <= 1'b0;
             load_issued  <= '0;

@@ -10,7 +10,9 @@ module hd_t2_fetch
     parameter int unsigned REQUESTS = 8,
     // beats held in a two-port memory ahead of a short queue in flops, so
     // that enough bursts are in flight to cover the read latency
-    parameter bit          RAM      = 1'b0
+    parameter bit          RAM      = 1'b0,
+    // bits kept of a request's byte count
+    parameter int unsigned BYTES_W  = LEN_W
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -18,7 +20,10 @@ module hd_t2_fetch
     input  logic                                req_valid,
     output logic                                req_ready,
     input  logic               [    ADDR_W-1:0] req_addr,
+    // bits above BYTES_W are zero, which the bound checker asserts
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic               [     LEN_W-1:0] req_bytes,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                out_valid,
     input  logic                                out_ready,
     output logic               [AXI_DATA_W-1:0] out_data,
@@ -29,63 +34,77 @@ module hd_t2_fetch
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned REQ_W = ADDR_W + LEN_W;
+  localparam int unsigned REQ_W = ADDR_W + BYTES_W;
   localparam int unsigned OUT_REQ_W = 4 + LEN_W;
+  localparam int unsigned RPTR_W = (REQUESTS > 1) ? $clog2(REQUESTS) : 1;
+  localparam int unsigned RCNT_W = $clog2(REQUESTS + 1);
 
   // ---------------------------------------------------------------------------
-  // Request queues
+  // Requests
   // ---------------------------------------------------------------------------
 
-  // Every request is queued twice: once for the address side and once for
-  // the annotation of its beats on the way out.
+  // Every request is kept once, for the address side and for the annotation
+  // of its beats on the way out. The address side takes a request before any
+  // of its beats can return, so the annotation never passes it, and a
+  // request leaves when the annotation retires it.
   logic                 ar_req_valid;
   logic                 ar_req_ready;
   logic [    REQ_W-1:0] ar_req;
   logic                 out_req_valid;
   logic                 out_req_ready;
   logic [OUT_REQ_W-1:0] out_req;
-  logic                 ar_in_ready;
-  logic                 out_in_ready;
   logic                 req_fire;
+  logic                 ar_take;
+  logic                 out_take;
 
-  assign req_ready = ar_in_ready && out_in_ready;
-  assign req_fire  = req_valid && req_ready;
+  logic [REQUESTS-1:0][REQ_W-1:0] requests;
+  logic [  RPTR_W-1:0]            req_wr;
+  logic [  RPTR_W-1:0]            ar_rd;
+  logic [  RPTR_W-1:0]            out_rd;
+  // requests not yet retired, and those not yet taken by the address side
+  logic [  RCNT_W-1:0]            req_held;
+  logic [  RCNT_W-1:0]            req_waiting;
 
-  // Occupancy is not needed: request space shows in in_ready, and beat
-  // space is reserved by the credit count before every burst.
-  /* verilator lint_off PINCONNECTEMPTY */
-  hd_fifo #(
-      .WIDTH(REQ_W),
-      .DEPTH(REQUESTS)
-  ) u_ar_reqs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (req_fire),
-      .in_ready (ar_in_ready),
-      .in_data  ({req_addr, req_bytes}),
-      .out_valid(ar_req_valid),
-      .out_ready(ar_req_ready),
-      .out_data (ar_req),
-      .count    ()
-  );
+  function automatic logic [RPTR_W-1:0] req_next(input logic [RPTR_W-1:0] ptr);
+    return (ptr == RPTR_W'(REQUESTS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
-  hd_fifo #(
-      .WIDTH(OUT_REQ_W),
-      .DEPTH(REQUESTS)
-  ) u_out_reqs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (req_fire),
-      .in_ready (out_in_ready),
-      .in_data  ({req_addr[3:0], req_bytes}),
-      .out_valid(out_req_valid),
-      .out_ready(out_req_ready),
-      .out_data (out_req),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign req_ready     = req_held != RCNT_W'(REQUESTS);
+  assign req_fire      = req_valid && req_ready;
+  assign ar_req_valid  = req_waiting != '0;
+  assign ar_req        = requests[ar_rd];
+  assign out_req_valid = req_held != '0;
+  assign out_req       = {requests[out_rd][BYTES_W+3:BYTES_W], LEN_W'(requests[out_rd][BYTES_W-1:0])};
+  assign ar_take       = ar_req_valid && ar_req_ready;
+  assign out_take      = out_req_valid && out_req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      req_wr      <= '0;
+      ar_rd       <= '0;
+      out_rd      <= '0;
+      req_held    <= '0;
+      req_waiting <= '0;
+    end else begin
+      if (req_fire) begin
+        req_wr <= req_next(req_wr);
+      end
+      if (ar_take) begin
+        ar_rd <= req_next(ar_rd);
+      end
+      if (out_take) begin
+        out_rd <= req_next(out_rd);
+      end
+      req_held    <= req_held + RCNT_W'(req_fire) - RCNT_W'(out_take);
+      req_waiting <= req_waiting + RCNT_W'(req_fire) - RCNT_W'(ar_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_fire) begin
+      requests[req_wr] <= {req_addr, BYTES_W'(req_bytes)};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Address channel
@@ -106,8 +125,8 @@ module hd_t2_fetch
   logic [ADDR_W-1:0] first_beat;
   logic [ADDR_W-4:0] end_beat;
 
-  assign first_beat = {ar_req[REQ_W-1:LEN_W+4], 4'd0};
-  assign end_beat     = (ADDR_W - 3)'(({1'b0, ar_req[REQ_W-1:LEN_W]} + (ADDR_W + 1)'(ar_req[LEN_W-1:0]) +
+  assign first_beat = {ar_req[REQ_W-1:BYTES_W+4], 4'd0};
+  assign end_beat     = (ADDR_W - 3)'(({1'b0, ar_req[REQ_W-1:BYTES_W]} + (ADDR_W + 1)'(ar_req[BYTES_W-1:0]) +
                                       33'd15) >> 4);
   assign to_page = 9'd256 - 9'(ar_addr[11:4]);
   assign burst_max = (to_page < 9'(AXI_LEN_MAX)) ? 5'(to_page) : 5'(AXI_LEN_MAX);
@@ -150,7 +169,7 @@ module hd_t2_fetch
       if (ar_req_valid && ar_req_ready) begin
         ar_addr   <= first_beat;
         ar_beats  <= LEN_W'(end_beat - (ADDR_W - 3)'(first_beat[ADDR_W-1:4]));
-        ar_active <= ar_req[LEN_W-1:0] != '0;
+        ar_active <= ar_req[BYTES_W-1:0] != '0;
       end
 
       inflight <= inflight + (issue ? CNT_W'(burst) : '0) - CNT_W'(axi.rvalid && axi.rready);

@@ -61,6 +61,8 @@ module hd_t2_pack
   logic [           3:0]      acc_bits;
   logic                       after_ff;
   logic [          31:0]      packet_bytes;
+  logic [          15:0]      packet_next;
+  logic [          15:0]      packet_open;
   logic [           4:0]      step_sent;
   logic [           4:0]      close_count;
   logic [          31:0]      packet_bits;
@@ -145,6 +147,9 @@ module hd_t2_pack
   assign pad         = (acc_bits != '0) || after_ff;
   assign pad_byte    = (acc_bits == '0) ? 8'h00 : 8'(acc << ((after_ff ? 4'd7 : 4'd8) - acc_bits));
 
+  // number of an opening packet
+  assign packet_open = p_beat.restart ? '0 : packet_next;
+
   // bytes of a closing beat, formed apart from the byte chain
   assign close_count = (pad ? 5'd1 : 5'd0) + (p_beat.eph ? 5'd2 : 5'd0);
 
@@ -163,7 +168,7 @@ module hd_t2_pack
         end
       end else if (p_beat.op == COP_OPEN && p_beat.sop) begin
         emit_data = AXI_DATA_W'({
-          p_beat.packet[7:0], p_beat.packet[15:8], 8'h04, 8'h00, 8'h91, 8'hff
+          packet_open[7:0], packet_open[15:8], 8'h04, 8'h00, 8'h91, 8'hff
         });
         emit_count = 5'd6;
       end else begin
@@ -188,6 +193,7 @@ module hd_t2_pack
       acc_bits     <= '0;
       after_ff     <= 1'b0;
       packet_bytes <= '0;
+      packet_next  <= '0;
       packet_bits  <= '0;
       o_valid      <= 1'b0;
       o_data       <= '0;
@@ -211,7 +217,7 @@ module hd_t2_pack
           acc_bits <= '0;
           after_ff <= 1'b0;
           done <= 1'b1;
-          done_packet <= p_beat.packet;
+          done_packet <= packet_next - 1'b1;
           done_bytes <= packet_bytes + 32'(step_sent) + 32'(close_count);
           done_plain   <= ((packet_bits + 32'd7) >> 3) + (p_beat.sop ? 32'd6 : 32'd0) +
                           (p_beat.eph ? 32'd2 : 32'd0);
@@ -224,6 +230,9 @@ module hd_t2_pack
           acc_bits     <= rest_bits;
           after_ff     <= rest_ff;
           packet_bytes <= (p_beat.op == COP_OPEN) ? 32'd0 : packet_bytes + 32'(step_sent);
+          if (p_beat.op == COP_OPEN) begin
+            packet_next <= packet_open + 1'b1;
+          end
           step_sent    <= emit_count;
         end
       end

@@ -75,6 +75,12 @@ package hd_t2_pkg;
 
   localparam int unsigned SEGS_BEAT = 4;
   localparam int unsigned SEG_W = $clog2(SEGS_BEAT + 1);
+
+  // A block's bytes never pass its code-byte area, at most 31,168 bytes, so
+  // a segment length keeps 15 bits and Lblock, which is at most the bit
+  // length of a segment, keeps 4.
+  localparam int unsigned SEG_LEN_W = 15;
+  localparam int unsigned LBLOCK_MAX = 15;
   localparam int unsigned TRIAL_W = 18;
   localparam int unsigned PACK_W = 48;
 
@@ -160,7 +166,8 @@ package hd_t2_pkg;
     logic                            sop;
     logic                            eph;
     logic                            nonempty;
-    logic [15:0]                     packet;
+    // the first packet after a clear, which numbers its packets from zero
+    logic                            restart;
     logic [4:0]                      layer;
     logic                            first;
     logic                            last;
@@ -170,8 +177,8 @@ package hd_t2_pkg;
     logic [4:0]                      lblock;
     logic [4:0]                      lblock_need;
     logic [SEG_W-1:0]                seg_count;
-    logic [SEGS_BEAT-1:0][LEN_W-1:0] seg_length;
-    logic [SEGS_BEAT-1:0][2:0]       seg_log2;
+    logic [SEGS_BEAT-1:0][SEG_LEN_W-1:0] seg_length;
+    logic [SEGS_BEAT-1:0][2:0]           seg_log2;
   } hd_coder_beat_t;
 
   typedef struct packed {
@@ -256,12 +263,10 @@ package hd_t2_pkg;
     hd_blk_state_t    s;
   } hd_t2_state_t;
 
-  // A block's bytes never pass its code-byte area, at most 31,168 bytes, so
-  // the stored lengths keep 15 bits and Lblock, which is at most the bit
-  // length of a segment, keeps 4. This word fills a 64-bit and a 16-bit
-  // macro column.
-  localparam int unsigned STATE_LEN_W = 15;
-  localparam int unsigned STATE_LBLOCK_W = 4;
+  // The stored lengths and Lblock keep the coder's widths. This word fills
+  // a 64-bit and a 16-bit macro column.
+  localparam int unsigned STATE_LEN_W = SEG_LEN_W;
+  localparam int unsigned STATE_LBLOCK_W = $clog2(LBLOCK_MAX + 1);
 
   typedef struct packed {
     logic [STATE_LEN_W-1:0]    final_length;

@@ -129,11 +129,16 @@ module hd_t2_reads
   logic entry_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Summaries and a block's pass entries, at most 255 of eight bytes, and
+  // a block's code bytes, at most 31,168, keep 16 bits of byte count.
+  localparam int unsigned READ_BYTES_W = 16;
+
   // room for the eight bursts of 16 beats that port B keeps open
   hd_t2_fetch #(
       .DEPTH   (256),
       .REQUESTS(16),
-      .RAM     (1'b1)
+      .RAM     (1'b1),
+      .BYTES_W (READ_BYTES_W)
   ) u_fetch (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -166,7 +171,8 @@ module hd_t2_reads
   hd_t2_fetch #(
       .DEPTH   (BODY_BEATS),
       .REQUESTS(BODY_READS),
-      .RAM     (1'b1)
+      .RAM     (1'b1),
+      .BYTES_W (READ_BYTES_W)
   ) u_body (
       .clk      (clk),
       .rst_n    (rst_n),

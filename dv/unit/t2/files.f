@@ -50,6 +50,7 @@ rtl/rate/hd_rate_job.sv
 rtl/rate/hd_rate.sv
 rtl/chk/hd_t2_chk.sv
 rtl/chk/hd_t2_coder_chk.sv
+rtl/chk/hd_t2_fetch_chk.sv
 rtl/chk/hd_t2_iter_chk.sv
 rtl/chk/hd_t2_perf_chk.sv
 rtl/chk/hd_t2_fill_chk.sv
