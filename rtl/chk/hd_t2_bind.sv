@@ -82,6 +82,8 @@ bind hd_t2_coder hd_t2_coder_chk u_chk (
     .in_lblock_need(in.lblock_need),
     .in_seg_count(in.seg_count),
     .in_seg_length(in.seg_length),
+    .band_top (top),
+    .addr_next(addr_next),
     .tree_busy(tree_busy),
     .out_valid(out.valid),
     .out_ready(out.ready),

@@ -19,6 +19,8 @@ module hd_t2_coder_chk
     input logic         [           4:0] in_lblock_need,
     input logic         [     SEG_W-1:0] in_seg_count,
     input logic         [ SEGS_BEAT-1:0][LEN_W-1:0] in_seg_length,
+    input logic         [   LEVEL_W-1:0] band_top,
+    input logic         [TREE_LEVELS-1:0][NODE_W-1:0] addr_next,
     input logic                          tree_busy,
     input logic                          out_valid,
     input logic                          out_ready,
@@ -93,6 +95,23 @@ module hd_t2_coder_chk
   a_seg_length_fits :
   assert property (in_valid && in_ready && in_op == COP_CODE &&
                    (!in_first || in_new_passes != '0) |-> segments_fit);
+  // A walk step's nodes up to the band's top lie below each level's node
+  // count, so the tree keeps only those address bits.
+  logic addr_fit;
+
+  always_comb begin
+    addr_fit = 1'b1;
+    for (int k = 0; k < int'(TREE_LEVELS); k++) begin
+      if (k <= int'(band_top) && 32'(addr_next[k]) >= level_nodes(k)) begin
+        addr_fit = 1'b0;
+      end
+    end
+  end
+
+  a_addr_range :
+  assert property (in_valid && in_ready && in_op inside {COP_LAYOUT, COP_MARK, COP_CODE} |->
+                   addr_fit);
+
   a_lblock_fits :
   assert property (code_first |-> in_lblock <= 5'(LBLOCK_MAX));
   a_lblock_need_fits :

@@ -37,8 +37,11 @@ interface hd_t2_contrib_if
   logic                                    included;
   logic         [   PASS_W-1:0]            new_passes;
   logic         [  PLANE_W-1:0]            zero_planes;
+  // at most LBLOCK_MAX, which the coder's bound checker asserts
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [          4:0]            lblock;
   logic         [          4:0]            lblock_need;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // codeword segments of the beat, oldest in entry 0
   logic         [    SEG_W-1:0]            seg_count;

@@ -132,6 +132,7 @@ module hd_t2_coder
   logic [LEVELS-1:0] a_fresh;
   logic [LEVELS-1:0] in_fresh;
   hd_coder_beat_t in_beat;
+  logic restart;
 
   // A layout walk visits the blocks of a band in raster order, once a tile
   // before any other walk, so its step at a node's first block, whose
@@ -158,8 +159,8 @@ module hd_t2_coder
     in_beat.included    = in.included;
     in_beat.new_passes  = in.new_passes;
     in_beat.zero_planes = in.zero_planes;
-    in_beat.lblock      = in.lblock;
-    in_beat.lblock_need = in.lblock_need;
+    in_beat.lblock      = LBLOCK_W'(in.lblock);
+    in_beat.lblock_need = LBLOCK_W'(in.lblock_need);
     in_beat.seg_count   = in.seg_count;
     in_beat.seg_log2    = in.seg_log2;
     for (int i = 0; i < int'(SEGS_BEAT); i++) begin
@@ -178,7 +179,11 @@ module hd_t2_coder
       a_stage           <= '0;
       a_stage.beat      <= in_beat;
       a_stage.top       <= top;
-      a_stage.addr      <= addr_next;
+      // A level visits only nodes below its node count, so only the bits of
+      // that range travel down the tree.
+      for (int k = 0; k < int'(LEVELS); k++) begin
+        a_stage.addr[k] <= addr_next[k] & NODE_W'((32'd1 << level_addr_bits(k)) - 1);
+      end
       a_stage.layout    <= in.op == COP_LAYOUT;
       a_stage.mark      <= (in.op == COP_MARK) && in.first;
       a_stage.code_incl <= (in.op == COP_CODE) && in.first && !in.included;
@@ -235,8 +240,6 @@ module hd_t2_coder
   // Packets are numbered in the order of their opens since the last clear,
   // which is the order of every stage's packet count. The packer counts
   // them, so the number does not travel with every beat.
-  logic restart;
-
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       restart <= 1'b1;

@@ -81,6 +81,7 @@ package hd_t2_pkg;
   // length of a segment, keeps 4.
   localparam int unsigned SEG_LEN_W = 15;
   localparam int unsigned LBLOCK_MAX = 15;
+  localparam int unsigned LBLOCK_W = $clog2(LBLOCK_MAX + 1);
   localparam int unsigned TRIAL_W = 18;
   localparam int unsigned PACK_W = 48;
 
@@ -111,6 +112,12 @@ package hd_t2_pkg;
 
   function automatic int unsigned level_nodes(input int unsigned level);
     return int'((longint'(BLOCKS_MAX) * node_factor(level)) >> NODE_SHIFT);
+  endfunction
+
+  // Bits of a node address of level k, whose nodes all lie below
+  // level_nodes(k)
+  function automatic int unsigned level_addr_bits(input int unsigned level);
+    return (level_nodes(level) > 1) ? $clog2(level_nodes(level)) : 1;
   endfunction
 
   // The coder forms floor(B F_k / 2^24) as floor(B f_k / 2^s_k) with the
@@ -174,8 +181,8 @@ package hd_t2_pkg;
     logic                            included;
     logic [PASS_W-1:0]               new_passes;
     logic [PLANE_W-1:0]              zero_planes;
-    logic [4:0]                      lblock;
-    logic [4:0]                      lblock_need;
+    logic [LBLOCK_W-1:0]             lblock;
+    logic [LBLOCK_W-1:0]             lblock_need;
     logic [SEG_W-1:0]                seg_count;
     logic [SEGS_BEAT-1:0][SEG_LEN_W-1:0] seg_length;
     logic [SEGS_BEAT-1:0][2:0]           seg_log2;
@@ -266,7 +273,7 @@ package hd_t2_pkg;
   // The stored lengths and Lblock keep the coder's widths. This word fills
   // a 64-bit and a 16-bit macro column.
   localparam int unsigned STATE_LEN_W = SEG_LEN_W;
-  localparam int unsigned STATE_LBLOCK_W = $clog2(LBLOCK_MAX + 1);
+  localparam int unsigned STATE_LBLOCK_W = LBLOCK_W;
 
   typedef struct packed {
     logic [STATE_LEN_W-1:0]    final_length;

@@ -58,23 +58,28 @@ module hd_rate_beat
   logic [ PASS_W-1:0] new_passes;
   logic [WIDTH_W-1:0] need;
   logic [  LEN_W-1:0] single_length;
+  logic [SEG_LEN_W-1:0] single_low;
+  logic [SEG_LEN_W-1:0] open_low;
   logic [        2:0] single_log2;
   logic               coder_ready;
 
-  // Equality tests rather than differences decide the operation, because
-  // the slot read data arrives late in the clock.
+  // Equality tests rather than differences decide the operation, and byte
+  // differences keep the width of a block's offsets, because the slot read
+  // data arrives late in the clock.
   always_comb begin
     new_passes = trial_slot.passes - rec.sent_passes;
     contributes = trial_slot.passes != rec.sent_passes;
     open_passes = trial_slot.passes - trial_slot.open_pass;
     open_segment = trial_slot.passes != trial_slot.open_pass;
-    open_length = trial_slot.length - trial_slot.open_byte;
+    open_low = SEG_LEN_W'(trial_slot.length) - SEG_LEN_W'(trial_slot.open_byte);
+    open_length = LEN_W'(open_low);
     need = contribution_width(trial_slot);
 
     // A single segment is either the open one or one closed at the end, and
     // runs from the committed end in both cases.
     one_beat = trial_slot.segments == '0 || (trial_slot.segments == PASS_W'(1) && !open_segment);
-    single_length = trial_slot.length - rec.sent_bytes;
+    single_low = SEG_LEN_W'(trial_slot.length) - SEG_LEN_W'(rec.sent_bytes);
+    single_length = LEN_W'(single_low);
     single_log2 = hd_t2_pkg::floor_log2(new_passes);
   end
 

@@ -138,16 +138,24 @@ package hd_rate_pkg;
   endfunction
 
   // Largest length bits less floor(log2 p) of the segments of a
-  // contribution, the open one included
+  // contribution, the open one included. A block's byte offsets keep
+  // SEG_LEN_W bits, so the open segment's length is formed in that width,
+  // which keeps the slot reads that feed the header coder short.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WIDTH_W-1:0] contribution_width(input hd_rate_slot_t slot);
-    logic [PASS_W-1:0]  open_passes;
-    logic [WIDTH_W-1:0] width;
+    logic [PASS_W-1:0]               open_passes;
+    logic [hd_t2_pkg::SEG_LEN_W-1:0] open_end;
+    logic [hd_t2_pkg::SEG_LEN_W-1:0] open_start;
+    logic [hd_t2_pkg::SEG_LEN_W-1:0] open_bytes;
+    logic [WIDTH_W-1:0]              width;
     open_passes = slot.passes - slot.open_pass;
+    open_end    = slot.length[hd_t2_pkg::SEG_LEN_W-1:0];
+    open_start  = slot.open_byte[hd_t2_pkg::SEG_LEN_W-1:0];
+    open_bytes  = open_end - open_start;
     width       = slot.width;
     if (slot.passes != slot.open_pass &&
-        segment_width(slot.length - slot.open_byte, open_passes) > width) begin
-      width = segment_width(slot.length - slot.open_byte, open_passes);
+        segment_width(LEN_W'(open_bytes), open_passes) > width) begin
+      width = segment_width(LEN_W'(open_bytes), open_passes);
     end
     return width;
   endfunction
