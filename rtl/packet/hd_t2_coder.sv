@@ -7,8 +7,10 @@ module hd_t2_coder
   import hd_pkg::*;
   import hd_t2_pkg::*;
 #(
-    parameter bit DRY   = 1'b0,
-    parameter bit TRIAL = 1'b0
+    parameter bit DRY         = 1'b0,
+    parameter bit TRIAL       = 1'b0,
+    // the fields read only after the tree wait in a RAM, not in the tree
+    parameter bit PAYLOAD_RAM = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -45,6 +47,66 @@ module hd_t2_coder
   // a clear drops the node each level holds.
   assign in.ready = advance && !((in.op inside {COP_CLEAR, COP_TRIAL}) && tree_busy);
   assign accept   = in.valid && in.ready;
+
+  // ---------------------------------------------------------------------------
+  // Beat payload
+  // ---------------------------------------------------------------------------
+
+  // The address stage and every tree level move on the same advance, so a
+  // beat reaches the leaf level a fixed number of advances after it enters.
+  // With PAYLOAD_RAM the fields that only the head and segment stages read
+  // wait that long in a ring of a two-port RAM, and the tree registers carry
+  // zeros in their place.
+  typedef struct packed {
+    logic                                first;
+    logic                                included;
+    logic                                nonempty;
+    logic                                restart;
+    logic [PASS_W-1:0]                   new_passes;
+    logic [LBLOCK_W-1:0]                 lblock;
+    logic [LBLOCK_W-1:0]                 lblock_need;
+    logic [SEG_W-1:0]                    seg_count;
+    logic [SEGS_BEAT-1:0][SEG_LEN_W-1:0] seg_length;
+    logic [SEGS_BEAT-1:0][2:0]           seg_log2;
+  } payload_t;
+
+  localparam int unsigned RING = 64;
+  localparam int unsigned RING_W = $clog2(RING);
+
+  // the fields that the tree reads stay in the beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic payload_t payload_of(input hd_coder_beat_t beat);
+    payload_t payload;
+    payload.first       = beat.first;
+    payload.included    = beat.included;
+    payload.nonempty    = beat.nonempty;
+    payload.restart     = beat.restart;
+    payload.new_passes  = beat.new_passes;
+    payload.lblock      = beat.lblock;
+    payload.lblock_need = beat.lblock_need;
+    payload.seg_count   = beat.seg_count;
+    payload.seg_length  = beat.seg_length;
+    payload.seg_log2    = beat.seg_log2;
+    return payload;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic hd_coder_beat_t with_payload(input hd_coder_beat_t beat,
+                                                  input payload_t payload);
+    hd_coder_beat_t joined;
+    joined             = beat;
+    joined.first       = payload.first;
+    joined.included    = payload.included;
+    joined.nonempty    = payload.nonempty;
+    joined.restart     = payload.restart;
+    joined.new_passes  = payload.new_passes;
+    joined.lblock      = payload.lblock;
+    joined.lblock_need = payload.lblock_need;
+    joined.seg_count   = payload.seg_count;
+    joined.seg_length  = payload.seg_length;
+    joined.seg_log2    = payload.seg_log2;
+    return joined;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Band shape and node addresses
@@ -177,7 +239,7 @@ module hd_t2_coder
       a_fresh           <= accept ? in_fresh : '0;
       a_valid           <= accept && (in.op != COP_CLEAR) && (in.op != COP_BAND);
       a_stage           <= '0;
-      a_stage.beat      <= in_beat;
+      a_stage.beat      <= PAYLOAD_RAM ? with_payload(in_beat, '0) : in_beat;
       a_stage.top       <= top;
       // A level visits only nodes below its node count, so only the bits of
       // that range travel down the tree.
@@ -265,6 +327,49 @@ module hd_t2_coder
   end
 
   // ---------------------------------------------------------------------------
+  // Payload ring
+  // ---------------------------------------------------------------------------
+
+  // A beat's payload is written as it enters the address stage and read as
+  // it enters the leaf level, LEVELS advances later, so the word is in hand
+  // while the beat is at the leaf level and is taken with it into t0. The
+  // read word holds while the pipeline waits.
+  payload_t leaf_payload;
+
+  if (PAYLOAD_RAM) begin : g_ring
+
+    logic [RING_W-1:0] ring;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        ring <= '0;
+      end else if (advance) begin
+        ring <= ring + 1'b1;
+      end
+    end
+
+    hd_ram_2p #(
+        .WIDTH ($bits(payload_t)),
+        .DEPTH (RING),
+        .MASKED(1'b0)
+    ) u_payload (
+        .clk    (clk),
+        .rd_en  (advance),
+        .rd_addr(ring - RING_W'(LEVELS)),
+        .rd_data(leaf_payload),
+        .wr_en  (advance),
+        .wr_addr(ring),
+        .wr_data(payload_of(in_beat)),
+        .wr_mask('1)
+    );
+
+  end else begin : g_no_ring
+
+    assign leaf_payload = '0;
+
+  end
+
+  // ---------------------------------------------------------------------------
   // Header fields
   // ---------------------------------------------------------------------------
 
@@ -300,6 +405,9 @@ module hd_t2_coder
     end else if (advance) begin
       leaf_valid <= stage_valid[0];
       t0         <= stage[0];
+      if (PAYLOAD_RAM) begin
+        t0.beat <= with_payload(stage[0].beat, leaf_payload);
+      end
     end
   end
 

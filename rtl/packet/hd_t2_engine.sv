@@ -162,8 +162,9 @@ module hd_t2_engine
   logic hdr_idle;
 
   hd_t2_coder #(
-      .DRY  (1'b0),
-      .TRIAL(1'b0)
+      .DRY        (1'b0),
+      .TRIAL      (1'b0),
+      .PAYLOAD_RAM(1'b1)
   ) u_hdr (
       .clk  (clk),
       .rst_n(rst_n),

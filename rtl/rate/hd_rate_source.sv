@@ -384,9 +384,20 @@ module hd_rate_source
   assign quiet = cur_run == RUN_SEARCH;
   assign busy = cur_valid || trial_pending || !pipe_empty;
   assign nonempty = packet_nonempty;
+  // An operation goes ahead while fewer than AHEAD are in flight and the
+  // hand is safe, and otherwise only into a free hand with nothing queued.
+  // The operation in hand ends late in the clock, after its slot reads, so
+  // the ready is formed for both of its outcomes and selected by it last.
+  logic ahead_room;
+  logic ready_ended;
+  logic ready_busy;
+
+  assign ahead_room  = ahead_sweep && walk.op inside {COP_MARK, COP_BAND} &&
+                       in_flight < AHEAD_W'(AHEAD);
+  assign ready_ended = pipe_empty || ahead_room;
+  assign ready_busy  = (!cur_valid && pipe_empty) || (ahead_room && hand_safe);
   assign walk.ready  = !prepare_busy && !trial_pending && !walk_start &&
-                       (ahead_op ? (in_flight < AHEAD_W'(AHEAD) && hand_safe) :
-                                   (hand_free && pipe_empty));
+                       (cur_done ? ready_ended : ready_busy);
 
   // ---------------------------------------------------------------------------
   // Contribution of the block in hand
@@ -873,12 +884,14 @@ module hd_rate_source
   // An operation goes ahead only behind others, so a walk without windows
   // and the band beats of a code walk keep their one clock.
   assign ahead_sweep = sweep == SWEEP_THRESHOLD && !commit && !streamed && run == RUN_FULL;
-  assign ahead_op    = ahead_sweep && walk.op inside {COP_MARK, COP_BAND} && !(hand_free && pipe_empty);
+  assign ahead_op    = ahead_sweep && walk.op inside {COP_MARK, COP_BAND} &&
+                       (cur_done ? !pipe_empty : !(!cur_valid && pipe_empty));
   assign ahead_take = take_op && ahead_op;
 
   // Slots are read ahead only while the operation in hand uses no slot read
-  // data straight from the macros, because every read moves their outputs on.
-  assign hand_safe = !cur_valid || cur_done || held || fresh || cur_op == COP_BAND;
+  // data straight from the macros, because every read moves their outputs
+  // on. An operation that ends in this clock is safe as well.
+  assign hand_safe = !cur_valid || held || fresh || cur_op == COP_BAND;
 
   // The one group of a short window is read ahead while the cache port is
   // free. A short window that misses it is read in hand with one cache read,
