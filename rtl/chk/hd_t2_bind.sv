@@ -69,7 +69,10 @@ bind hd_t2_fetch hd_t2_fetch_chk #(
     .req_waiting(req_waiting)
 );
 
-bind hd_t2_coder hd_t2_coder_chk u_chk (
+bind hd_t2_coder hd_t2_coder_chk #(
+    .PAYLOAD_RAM(PAYLOAD_RAM),
+    .PAYLOAD_W  ($bits(ring_in))
+) u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .flush    (flush),
@@ -89,7 +92,11 @@ bind hd_t2_coder hd_t2_coder_chk u_chk (
     .out_ready(out.ready),
     .out_data (out.data),
     .out_count(out.count),
-    .idle     (out.idle)
+    .idle     (out.idle),
+    .advance  (advance),
+    .leaf_valid(stage_valid[0]),
+    .ring_in  (ring_in),
+    .leaf_payload(leaf_payload)
 );
 
 bind hd_t2_iter hd_t2_iter_chk u_chk (

@@ -6,7 +6,11 @@
 module hd_t2_coder_chk
   import hd_pkg::*;
   import hd_t2_pkg::*;
-(
+#(
+    parameter bit          PAYLOAD_RAM = 1'b0,
+    parameter int unsigned PAYLOAD_W   = 1
+) (
+
     input logic                          clk,
     input logic                          rst_n,
     input logic                          flush,
@@ -26,7 +30,11 @@ module hd_t2_coder_chk
     input logic                          out_ready,
     input logic         [AXI_DATA_W-1:0] out_data,
     input logic         [           4:0] out_count,
-    input logic                          idle
+    input logic                          idle,
+    input logic                          advance,
+    input logic                          leaf_valid,
+    input logic         [ PAYLOAD_W-1:0] ring_in,
+    input logic         [ PAYLOAD_W-1:0] leaf_payload
 );
 
   // narrow level-base factors against the full ones, every leaf base
@@ -111,6 +119,21 @@ module hd_t2_coder_chk
   a_addr_range :
   assert property (in_valid && in_ready && in_op inside {COP_LAYOUT, COP_MARK, COP_CODE} |->
                    addr_fit);
+
+  // A beat's payload read from the ring at the leaf level is the one
+  // written as the beat entered, TREE_LEVELS + 1 advances before.
+  if (PAYLOAD_RAM) begin : g_ring
+    logic [TREE_LEVELS:0][PAYLOAD_W-1:0] shadow;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        shadow <= {shadow[TREE_LEVELS-1:0], ring_in};
+      end
+    end
+
+    a_payload_ring :
+    assert property (leaf_valid |-> leaf_payload == shadow[TREE_LEVELS]);
+  end
 
   a_lblock_fits :
   assert property (code_first |-> in_lblock <= 5'(LBLOCK_MAX));

@@ -334,7 +334,13 @@ module hd_t2_coder
   // it enters the leaf level, LEVELS advances later, so the word is in hand
   // while the beat is at the leaf level and is taken with it into t0. The
   // read word holds while the pipeline waits.
+  // the ring's input is read by the bound checker where there is no ring
+  /* verilator lint_off UNUSEDSIGNAL */
+  payload_t ring_in;
+  /* verilator lint_on UNUSEDSIGNAL */
   payload_t leaf_payload;
+
+  assign ring_in = payload_of(in_beat);
 
   if (PAYLOAD_RAM) begin : g_ring
 
@@ -359,7 +365,7 @@ module hd_t2_coder
         .rd_data(leaf_payload),
         .wr_en  (advance),
         .wr_addr(ring),
-        .wr_data(payload_of(in_beat)),
+        .wr_data(ring_in),
         .wr_mask('1)
     );
 
