@@ -51,7 +51,8 @@ bind hd_rate hd_rate_chk u_chk (
     .walk_ready    (walk_bus.ready),
     .walk_op       (walk_bus.op),
     .walk_block    (walk_bus.block),
-    .ctrl_start    (ctrl_start)
+    .ctrl_start    (ctrl_start),
+    .compact       (compact)
 );
 
 // pass-table loader

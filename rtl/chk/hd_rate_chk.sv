@@ -55,7 +55,8 @@ module hd_rate_chk
     input logic                                walk_ready,
     input hd_coder_op_e                        walk_op,
     input logic         [   BLOCK_W-1:0]       walk_block,
-    input logic                                ctrl_start
+    input logic                                ctrl_start,
+    input logic                                compact
 );
 
   // committed thresholds never rise from one searched layer to the next
@@ -186,6 +187,10 @@ module hd_rate_chk
   // a sweep starts only once the one before it has ended
   a_sweep_idle :
   assert property (sweep_go |-> !sweep_running);
+
+  // the tile-parts are formed in the tally's bins while no sweep runs
+  a_compact_idle :
+  assert property (compact |-> !sweep_running && !sweep_go);
 
   // every opened packet finds room for its body count
   a_pending_room :

@@ -236,11 +236,11 @@ module hd_t2_coder
       a_stage <= '0;
       a_fresh <= '0;
     end else if (advance) begin
-      a_fresh           <= accept ? in_fresh : '0;
-      a_valid           <= accept && (in.op != COP_CLEAR) && (in.op != COP_BAND);
-      a_stage           <= '0;
-      a_stage.beat      <= PAYLOAD_RAM ? with_payload(in_beat, '0) : in_beat;
-      a_stage.top       <= top;
+      a_fresh      <= accept ? in_fresh : '0;
+      a_valid      <= accept && (in.op != COP_CLEAR) && (in.op != COP_BAND);
+      a_stage      <= '0;
+      a_stage.beat <= PAYLOAD_RAM ? with_payload(in_beat, '0) : in_beat;
+      a_stage.top  <= top;
       // A level visits only nodes below its node count, so only the bits of
       // that range travel down the tree.
       for (int k = 0; k < int'(LEVELS); k++) begin

@@ -167,9 +167,7 @@ module hd_t2_pack
           emit_count = emit_count + 5'd2;
         end
       end else if (p_beat.op == COP_OPEN && p_beat.sop) begin
-        emit_data = AXI_DATA_W'({
-          packet_open[7:0], packet_open[15:8], 8'h04, 8'h00, 8'h91, 8'hff
-        });
+        emit_data  = AXI_DATA_W'({packet_open[7:0], packet_open[15:8], 8'h04, 8'h00, 8'h91, 8'hff});
         emit_count = 5'd6;
       end else begin
         for (int i = 0; i < int'(BYTES_STEP); i++) begin
@@ -233,7 +231,7 @@ module hd_t2_pack
           if (p_beat.op == COP_OPEN) begin
             packet_next <= packet_open + 1'b1;
           end
-          step_sent    <= emit_count;
+          step_sent <= emit_count;
         end
       end
 

@@ -15,6 +15,7 @@ package hd_t2_pkg;
   localparam int unsigned BITS_COUNT_W = 6;
   localparam int unsigned PARTS_MAX = LAYERS_MAX;
   localparam int unsigned PART_W = $clog2(PARTS_MAX + 1);
+  localparam int unsigned BIN_W = $clog2(PARTS_MAX);
 
   // Precincts and blocks are counted from the tile's first precinct, never
   // from the grid origin, so a precinct offset keeps TILE_W bits. A band's
@@ -168,22 +169,22 @@ package hd_t2_pkg;
 
   // A beat inside the coder, and its state through the tree levels
   typedef struct packed {
-    hd_coder_op_e                    op;
-    logic                            trial;
-    logic                            sop;
-    logic                            eph;
-    logic                            nonempty;
+    hd_coder_op_e                        op;
+    logic                                trial;
+    logic                                sop;
+    logic                                eph;
+    logic                                nonempty;
     // the first packet after a clear, which numbers its packets from zero
-    logic                            restart;
-    logic [4:0]                      layer;
-    logic                            first;
-    logic                            last;
-    logic                            included;
-    logic [PASS_W-1:0]               new_passes;
-    logic [PLANE_W-1:0]              zero_planes;
-    logic [LBLOCK_W-1:0]             lblock;
-    logic [LBLOCK_W-1:0]             lblock_need;
-    logic [SEG_W-1:0]                seg_count;
+    logic                                restart;
+    logic [4:0]                          layer;
+    logic                                first;
+    logic                                last;
+    logic                                included;
+    logic [PASS_W-1:0]                   new_passes;
+    logic [PLANE_W-1:0]                  zero_planes;
+    logic [LBLOCK_W-1:0]                 lblock;
+    logic [LBLOCK_W-1:0]                 lblock_need;
+    logic [SEG_W-1:0]                    seg_count;
     logic [SEGS_BEAT-1:0][SEG_LEN_W-1:0] seg_length;
     logic [SEGS_BEAT-1:0][2:0]           seg_log2;
   } hd_coder_beat_t;

@@ -344,6 +344,10 @@ module hd_rate
   logic [          4:0]       sweep_parts;
   logic [PARTS_MAX-1:0]       committed_bins;
   logic [PARTS_MAX-1:0][31:0] bin_bytes;
+  // the tile-parts are formed in place in the bins
+  logic                       compact;
+  logic [    BIN_W-1:0]       compact_bin;
+  logic [   PART_W-1:0]       parts;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       sweep_running;
@@ -378,6 +382,9 @@ module hd_rate
       .parts         (sweep_parts),
       .committed_bins(committed_bins),
       .bin_bytes     (bin_bytes),
+      .compact       (compact),
+      .compact_bin   (compact_bin),
+      .compact_part  (parts[BIN_W-1:0]),
       .kept_header_max(kept_header_max)
   );
 
@@ -560,8 +567,6 @@ module hd_rate
   // ---------------------------------------------------------------------------
 
   logic                       offer;
-  logic [   PART_W-1:0]       parts;
-  logic [PARTS_MAX-1:0][31:0] part_bytes;
   logic [          7:0]       flags;
 
   hd_rate_job u_job (
@@ -590,13 +595,13 @@ module hd_rate
       .impossible     (impossible),
       .packet_total   (packet_total),
       .committed_bins (committed_bins),
-      .bin_bytes      (bin_bytes),
+      .compact        (compact),
+      .compact_bin    (compact_bin),
       .records_offer  (records_offer),
       .records_drained(records_drained),
       .offer          (offer),
       .offer_ready    (alloc.ready),
       .parts          (parts),
-      .part_bytes     (part_bytes),
       .flags          (flags)
   );
 
@@ -605,7 +610,7 @@ module hd_rate
   assign alloc.every_pass = ~searched;
   assign alloc.threshold  = threshold;
   assign alloc.parts      = parts;
-  assign alloc.part_bytes = part_bytes;
+  assign alloc.part_bytes = bin_bytes;
   assign alloc.flags      = flags;
 
 endmodule

@@ -55,13 +55,13 @@ module hd_rate_beat
   // Contribution of the block in hand
   // ---------------------------------------------------------------------------
 
-  logic [ PASS_W-1:0] new_passes;
-  logic [WIDTH_W-1:0] need;
-  logic [  LEN_W-1:0] single_length;
+  logic [   PASS_W-1:0] new_passes;
+  logic [  WIDTH_W-1:0] need;
+  logic [    LEN_W-1:0] single_length;
   logic [SEG_LEN_W-1:0] single_low;
   logic [SEG_LEN_W-1:0] open_low;
-  logic [        2:0] single_log2;
-  logic               coder_ready;
+  logic [          2:0] single_log2;
+  logic                 coder_ready;
 
   // Equality tests rather than differences decide the operation, and byte
   // differences keep the width of a block's offsets, because the slot read

@@ -36,13 +36,13 @@ module hd_rate_job
     input  logic            [          31:0]       packet_total,
     // tile-part bins, fill records and the allocation offer
     input  logic            [ PARTS_MAX-1:0]       committed_bins,
-    input  logic            [ PARTS_MAX-1:0][31:0] bin_bytes,
+    output logic                                   compact,
+    output logic            [     BIN_W-1:0]       compact_bin,
     output logic                                   records_offer,
     input  logic                                   records_drained,
     output logic                                   offer,
     input  logic                                   offer_ready,
     output logic            [    PART_W-1:0]       parts,
-    output logic            [ PARTS_MAX-1:0][31:0] part_bytes,
     output logic            [           7:0]       flags
 );
 
@@ -110,7 +110,6 @@ module hd_rate_job
       walk_seen      <= 1'b0;
       streamed_q     <= 1'b0;
       parts          <= '0;
-      part_bytes     <= '0;
       bin_scan       <= '0;
     end else begin
       case (state)
@@ -147,17 +146,15 @@ module hd_rate_job
         ST_ALLOCATE: begin
           if (!ctrl_busy) begin
             parts      <= '0;
-            part_bytes <= '0;
             bin_scan   <= '0;
             state      <= ST_PARTS;
           end
         end
 
-        // used bins in order become the tile-parts
+        // used bins in order become the tile-parts, moved in the tally
         ST_PARTS: begin
           if (committed_bins[bin_scan[LAYER_W-1:0]]) begin
-            part_bytes[parts[LAYER_W-1:0]] <= bin_bytes[bin_scan[LAYER_W-1:0]];
-            parts                          <= parts + 1'b1;
+            parts <= parts + 1'b1;
           end
           bin_scan <= bin_scan + 1'b1;
           if (bin_scan == PART_W'(PARTS_MAX - 1)) begin
@@ -197,6 +194,8 @@ module hd_rate_job
     flags[FLAG_BUDGET_IMPOSSIBLE] = impossible;
   end
 
+  assign compact           = state == ST_PARTS;
+  assign compact_bin       = bin_scan[BIN_W-1:0];
   assign tile_start        = state == ST_LOAD;
   assign idle              = state == ST_IDLE;
   assign records_offer     = state == ST_RECORDS;

@@ -395,7 +395,7 @@ module hd_rate_source
   assign ahead_room  = ahead_sweep && walk.op inside {COP_MARK, COP_BAND} &&
                        in_flight < AHEAD_W'(AHEAD);
   assign ready_ended = pipe_empty || ahead_room;
-  assign ready_busy  = (!cur_valid && pipe_empty) || (ahead_room && hand_safe);
+  assign ready_busy = (!cur_valid && pipe_empty) || (ahead_room && hand_safe);
   assign walk.ready  = !prepare_busy && !trial_pending && !walk_start &&
                        (cur_done ? ready_ended : ready_busy);
 

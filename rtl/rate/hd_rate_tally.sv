@@ -37,11 +37,13 @@ module hd_rate_tally
     output logic [          4:0]       parts,
     output logic [PARTS_MAX-1:0]       committed_bins,
     output logic [PARTS_MAX-1:0][31:0] bin_bytes,
+    // after the layers, each used bin in order moves down to its tile-part
+    input  logic                       compact,
+    input  logic [    BIN_W-1:0]       compact_bin,
+    input  logic [    BIN_W-1:0]       compact_part,
     // largest header bytes of a packet in the last kept full sweep
     output logic [         31:0]       kept_header_max
 );
-
-  localparam int unsigned BIN_W = $clog2(PARTS_MAX);
 
   logic                 walked;
   logic [         15:0] reported;
@@ -124,6 +126,14 @@ module hd_rate_tally
       if (tile_start) begin
         committed_bins <= '0;
         bin_bytes      <= '0;
+      end
+
+      // A bin moves to a tile-part at or below it, so no bin moves before it
+      // is read, and the bins past the last tile-part end at zero, because an
+      // unused bin holds no bytes.
+      if (compact && committed_bins[compact_bin]) begin
+        bin_bytes[compact_bin]  <= '0;
+        bin_bytes[compact_part] <= bin_bytes[compact_bin];
       end
 
       // totals of the last sweep that was kept, or of the base sweep
