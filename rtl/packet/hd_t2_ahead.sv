@@ -166,15 +166,22 @@ module hd_t2_ahead
   assign fill_block = s1.step.block;
   assign fill_take  = s1_go && s1_mark && fill_hit;
 
-  logic [ADDR_W-1:0] s2_table;
-  logic [ADDR_W-1:0] s2_code;
+  // A body step reads the block's code bytes and every other step its pass
+  // table, so one multiplier forms the slot address of either.
+  logic              s1_body;
+  logic [ADDR_W-1:0] s1_base;
+  logic [      23:0] s1_stride;
+  logic [ADDR_W-1:0] s2_slot;
+
+  assign s1_body   = s1.step.walk == WM_BODY;
+  assign s1_base   = s1_body ? code_base : table_base;
+  assign s1_stride = s1_body ? code_stride : table_stride;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       s2_valid   <= 1'b0;
       s2         <= '0;
-      s2_table   <= '0;
-      s2_code    <= '0;
+      s2_slot    <= '0;
       fill_quiet <= 1'b0;
     end else begin
       fill_quiet <= fill_take;
@@ -191,8 +198,7 @@ module hd_t2_ahead
             end
           end
         end
-        s2_table <= table_base + ADDR_W'(s1.step.block) * ADDR_W'(table_stride);
-        s2_code  <= code_base + ADDR_W'(s1.step.block) * ADDR_W'(code_stride);
+        s2_slot  <= s1_base + ADDR_W'(s1.step.block) * ADDR_W'(s1_stride);
       end else if (s2_go) begin
         s2_valid <= 1'b0;
       end
@@ -223,7 +229,7 @@ module hd_t2_ahead
   always_comb begin
     s2_read   = 1'b0;
     req_body  = 1'b0;
-    req_addr  = s2_table + ADDR_W'(16) + (ADDR_W'(b.done_passes) << 3);
+    req_addr  = s2_slot + ADDR_W'(16) + (ADDR_W'(b.done_passes) << 3);
     req_bytes = LEN_W'(b.new_passes - b.done_passes) << 3;
     case (s2.step.walk)
       WM_MARK: begin
@@ -234,7 +240,7 @@ module hd_t2_ahead
       WM_BODY: begin
         s2_read   = now && (b.new_length != b.done_length);
         req_body  = 1'b1;
-        req_addr  = s2_code + ADDR_W'(b.done_length);
+        req_addr  = s2_slot + ADDR_W'(b.done_length);
         req_bytes = b.new_length - b.done_length;
       end
       default: ;
