@@ -6,19 +6,35 @@
 module hd_t2_coder_chk
   import hd_pkg::*;
   import hd_t2_pkg::*;
-(
+#(
+    parameter bit          PAYLOAD_RAM = 1'b0,
+    parameter int unsigned PAYLOAD_W   = 1
+) (
+
     input logic                          clk,
     input logic                          rst_n,
     input logic                          flush,
     input logic                          in_valid,
     input logic                          in_ready,
     input hd_coder_op_e                  in_op,
+    input logic                          in_first,
+    input logic         [    PASS_W-1:0] in_new_passes,
+    input logic         [           4:0] in_lblock,
+    input logic         [           4:0] in_lblock_need,
+    input logic         [     SEG_W-1:0] in_seg_count,
+    input logic         [ SEGS_BEAT-1:0][LEN_W-1:0] in_seg_length,
+    input logic         [   LEVEL_W-1:0] band_top,
+    input logic         [TREE_LEVELS-1:0][NODE_W-1:0] addr_next,
     input logic                          tree_busy,
     input logic                          out_valid,
     input logic                          out_ready,
     input logic         [AXI_DATA_W-1:0] out_data,
     input logic         [           4:0] out_count,
-    input logic                          idle
+    input logic                          idle,
+    input logic                          advance,
+    input logic                          leaf_valid,
+    input logic         [ PAYLOAD_W-1:0] ring_in,
+    input logic         [ PAYLOAD_W-1:0] leaf_payload
 );
 
   // narrow level-base factors against the full ones, every leaf base
@@ -63,6 +79,66 @@ module hd_t2_coder_chk
 
   a_idle_quiet :
   assert property (idle |-> !out_valid);
+
+  // ---------------------------------------------------------------------------
+  // Narrowed fields
+  // ---------------------------------------------------------------------------
+
+  // The coder keeps SEG_LEN_W bits of a segment length and assumes Lblock
+  // at most LBLOCK_MAX, which sizes its segment fields.
+  logic code_first;
+  logic segments_fit;
+
+  assign code_first = in_valid && in_ready && in_op == COP_CODE && in_first;
+
+  always_comb begin
+    segments_fit = 1'b1;
+    for (int i = 0; i < int'(SEGS_BEAT); i++) begin
+      if (32'(i) < 32'(in_seg_count) && (in_seg_length[i] >> SEG_LEN_W) != '0) begin
+        segments_fit = 1'b0;
+      end
+    end
+  end
+
+  a_seg_length_fits :
+  assert property (in_valid && in_ready && in_op == COP_CODE &&
+                   (!in_first || in_new_passes != '0) |-> segments_fit);
+  // A walk step's nodes up to the band's top lie below each level's node
+  // count, so the tree keeps only those address bits.
+  logic addr_fit;
+
+  always_comb begin
+    addr_fit = 1'b1;
+    for (int k = 0; k < int'(TREE_LEVELS); k++) begin
+      if (k <= int'(band_top) && 32'(addr_next[k]) >= level_nodes(k)) begin
+        addr_fit = 1'b0;
+      end
+    end
+  end
+
+  a_addr_range :
+  assert property (in_valid && in_ready && in_op inside {COP_LAYOUT, COP_MARK, COP_CODE} |->
+                   addr_fit);
+
+  // A beat's payload read from the ring at the leaf level is the one
+  // written as the beat entered, TREE_LEVELS + 1 advances before.
+  if (PAYLOAD_RAM) begin : g_ring
+    logic [TREE_LEVELS:0][PAYLOAD_W-1:0] shadow;
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        shadow <= {shadow[TREE_LEVELS-1:0], ring_in};
+      end
+    end
+
+    a_payload_ring :
+    assert property (leaf_valid |-> leaf_payload == shadow[TREE_LEVELS]);
+  end
+
+  a_lblock_fits :
+  assert property (code_first |-> in_lblock <= 5'(LBLOCK_MAX));
+  a_lblock_need_fits :
+  assert property (code_first && in_new_passes != '0 |-> in_lblock_need <= 5'(LBLOCK_MAX));
 
   // Every layout step of a tile comes before its first marking or coding
   // step, because a layout step at a node's first block starts the node

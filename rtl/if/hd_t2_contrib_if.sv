@@ -16,7 +16,10 @@ interface hd_t2_contrib_if
   logic                                    sop;
   logic                                    eph;
   logic                                    nonempty;
+  // the coder numbers packets itself, and the bound checker compares
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [         15:0]            packet;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [          4:0]            layer;
 
   // precinct-band, on BAND
@@ -34,8 +37,11 @@ interface hd_t2_contrib_if
   logic                                    included;
   logic         [   PASS_W-1:0]            new_passes;
   logic         [  PLANE_W-1:0]            zero_planes;
+  // at most LBLOCK_MAX, which the coder's bound checker asserts
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [          4:0]            lblock;
   logic         [          4:0]            lblock_need;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // codeword segments of the beat, oldest in entry 0
   logic         [    SEG_W-1:0]            seg_count;

@@ -7,8 +7,10 @@ module hd_t2_coder
   import hd_pkg::*;
   import hd_t2_pkg::*;
 #(
-    parameter bit DRY   = 1'b0,
-    parameter bit TRIAL = 1'b0
+    parameter bit DRY         = 1'b0,
+    parameter bit TRIAL       = 1'b0,
+    // the fields read only after the tree wait in a RAM, not in the tree
+    parameter bit PAYLOAD_RAM = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -18,8 +20,9 @@ module hd_t2_coder
 );
 
   localparam int unsigned LEVELS = TREE_LEVELS;
+  // A segment's length field holds Lblock plus floor(log2 p) bits.
   localparam int unsigned HEAD_W = 136;
-  localparam int unsigned FIELD_W = 40;
+  localparam int unsigned FIELD_W = SEG_LEN_W + 7;
   localparam int unsigned BEAT_W = HEAD_W + SEGS_BEAT * FIELD_W;
   localparam int unsigned BEAT_LEN_W = $clog2(BEAT_W + 1);
 
@@ -42,6 +45,66 @@ module hd_t2_coder
   // levels with those of the trial before.
   assign in.ready = advance && !((in.op inside {COP_CLEAR, COP_TRIAL}) && tree_busy);
   assign accept   = in.valid && in.ready;
+
+  // ---------------------------------------------------------------------------
+  // Beat payload
+  // ---------------------------------------------------------------------------
+
+  // The address stage and every tree level move on the same advance, so a
+  // beat reaches the leaf level a fixed number of advances after it enters.
+  // With PAYLOAD_RAM the fields that only the head and segment stages read
+  // wait that long in a ring of a two-port RAM, and the tree registers carry
+  // zeros in their place.
+  typedef struct packed {
+    logic                                first;
+    logic                                included;
+    logic                                nonempty;
+    logic                                restart;
+    logic [PASS_W-1:0]                   new_passes;
+    logic [LBLOCK_W-1:0]                 lblock;
+    logic [LBLOCK_W-1:0]                 lblock_need;
+    logic [SEG_W-1:0]                    seg_count;
+    logic [SEGS_BEAT-1:0][SEG_LEN_W-1:0] seg_length;
+    logic [SEGS_BEAT-1:0][2:0]           seg_log2;
+  } payload_t;
+
+  localparam int unsigned RING = 64;
+  localparam int unsigned RING_W = $clog2(RING);
+
+  // the fields that the tree reads stay in the beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic payload_t payload_of(input hd_coder_beat_t beat);
+    payload_t payload;
+    payload.first       = beat.first;
+    payload.included    = beat.included;
+    payload.nonempty    = beat.nonempty;
+    payload.restart     = beat.restart;
+    payload.new_passes  = beat.new_passes;
+    payload.lblock      = beat.lblock;
+    payload.lblock_need = beat.lblock_need;
+    payload.seg_count   = beat.seg_count;
+    payload.seg_length  = beat.seg_length;
+    payload.seg_log2    = beat.seg_log2;
+    return payload;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic hd_coder_beat_t with_payload(input hd_coder_beat_t beat,
+                                                  input payload_t payload);
+    hd_coder_beat_t joined;
+    joined             = beat;
+    joined.first       = payload.first;
+    joined.included    = payload.included;
+    joined.nonempty    = payload.nonempty;
+    joined.restart     = payload.restart;
+    joined.new_passes  = payload.new_passes;
+    joined.lblock      = payload.lblock;
+    joined.lblock_need = payload.lblock_need;
+    joined.seg_count   = payload.seg_count;
+    joined.seg_length  = payload.seg_length;
+    joined.seg_log2    = payload.seg_log2;
+    return joined;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Band shape and node addresses
@@ -129,6 +192,7 @@ module hd_t2_coder
   logic [LEVELS-1:0] a_fresh;
   logic [LEVELS-1:0] in_fresh;
   hd_coder_beat_t in_beat;
+  logic restart;
 
   // A layout walk visits the blocks of a band in raster order, once a tile
   // before any other walk, so its step at a node's first block, whose
@@ -150,18 +214,20 @@ module hd_t2_coder
     in_beat.sop         = in.sop;
     in_beat.eph         = in.eph;
     in_beat.nonempty    = in.nonempty;
-    in_beat.packet      = in.packet;
+    in_beat.restart     = restart;
     in_beat.layer       = in.layer;
     in_beat.first       = in.first;
     in_beat.last        = in.last;
     in_beat.included    = in.included;
     in_beat.new_passes  = in.new_passes;
     in_beat.zero_planes = in.zero_planes;
-    in_beat.lblock      = in.lblock;
-    in_beat.lblock_need = in.lblock_need;
+    in_beat.lblock      = LBLOCK_W'(in.lblock);
+    in_beat.lblock_need = LBLOCK_W'(in.lblock_need);
     in_beat.seg_count   = in.seg_count;
-    in_beat.seg_length  = in.seg_length;
     in_beat.seg_log2    = in.seg_log2;
+    for (int i = 0; i < int'(SEGS_BEAT); i++) begin
+      in_beat.seg_length[i] = SEG_LEN_W'(in.seg_length[i]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -170,12 +236,16 @@ module hd_t2_coder
       a_stage <= '0;
       a_fresh <= '0;
     end else if (advance) begin
-      a_fresh           <= accept ? in_fresh : '0;
-      a_valid           <= accept && (in.op != COP_CLEAR) && (in.op != COP_BAND);
-      a_stage           <= '0;
-      a_stage.beat      <= in_beat;
-      a_stage.top       <= top;
-      a_stage.addr      <= addr_next;
+      a_fresh      <= accept ? in_fresh : '0;
+      a_valid      <= accept && (in.op != COP_CLEAR) && (in.op != COP_BAND);
+      a_stage      <= '0;
+      a_stage.beat <= PAYLOAD_RAM ? with_payload(in_beat, '0) : in_beat;
+      a_stage.top  <= top;
+      // A level visits only nodes below its node count, so only the bits of
+      // that range travel down the tree.
+      for (int k = 0; k < int'(LEVELS); k++) begin
+        a_stage.addr[k] <= addr_next[k] & NODE_W'((32'd1 << level_addr_bits(k)) - 1);
+      end
       a_stage.layout    <= in.op == COP_LAYOUT;
       a_stage.mark      <= (in.op == COP_MARK) && in.first;
       a_stage.code_incl <= (in.op == COP_CODE) && in.first && !in.included;
@@ -225,6 +295,72 @@ module hd_t2_coder
   assign tree_busy = a_valid || (|stage_valid[LEVELS-1:0]);
 
   // ---------------------------------------------------------------------------
+  // Packet numbers
+  // ---------------------------------------------------------------------------
+
+  // Packets are numbered in the order of their opens since the last clear,
+  // which is the order of every stage's packet count. The packer counts
+  // them, so the number does not travel with every beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      restart <= 1'b1;
+    end else if (accept && in.op == COP_CLEAR) begin
+      restart <= 1'b1;
+    end else if (accept && in.op == COP_OPEN) begin
+      restart <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Payload ring
+  // ---------------------------------------------------------------------------
+
+  // A beat's payload is written as it enters the address stage and read as
+  // it enters the leaf level, LEVELS advances later, so the word is in hand
+  // while the beat is at the leaf level and is taken with it into t0. The
+  // read word holds while the pipeline waits.
+  // the ring's input is read by the bound checker where there is no ring
+  /* verilator lint_off UNUSEDSIGNAL */
+  payload_t ring_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  payload_t leaf_payload;
+
+  assign ring_in = payload_of(in_beat);
+
+  if (PAYLOAD_RAM) begin : g_ring
+
+    logic [RING_W-1:0] ring;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        ring <= '0;
+      end else if (advance) begin
+        ring <= ring + 1'b1;
+      end
+    end
+
+    hd_ram_2p #(
+        .WIDTH ($bits(payload_t)),
+        .DEPTH (RING),
+        .MASKED(1'b0)
+    ) u_payload (
+        .clk    (clk),
+        .rd_en  (advance),
+        .rd_addr(ring - RING_W'(LEVELS)),
+        .rd_data(leaf_payload),
+        .wr_en  (advance),
+        .wr_addr(ring),
+        .wr_data(ring_in),
+        .wr_mask('1)
+    );
+
+  end else begin : g_no_ring
+
+    assign leaf_payload = '0;
+
+  end
+
+  // ---------------------------------------------------------------------------
   // Header fields
   // ---------------------------------------------------------------------------
 
@@ -260,6 +396,9 @@ module hd_t2_coder
     end else if (advance) begin
       leaf_valid <= stage_valid[0];
       t0         <= stage[0];
+      if (PAYLOAD_RAM) begin
+        t0.beat <= with_payload(stage[0].beat, leaf_payload);
+      end
     end
   end
 
@@ -332,7 +471,7 @@ module hd_t2_coder
 
   function automatic logic [BEAT_W+BEAT_LEN_W-1:0] add_segment(
       input logic [BEAT_W-1:0] bits, input logic [BEAT_LEN_W-1:0] len, input logic enable,
-      input logic [4:0] lblock, input logic [2:0] log2, input logic [LEN_W-1:0] length);
+      input logic [4:0] lblock, input logic [2:0] log2, input logic [SEG_LEN_W-1:0] length);
     logic [5:0] width;
     width = 6'(lblock) + 6'(log2);
     if (enable) begin

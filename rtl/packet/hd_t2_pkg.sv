@@ -15,6 +15,7 @@ package hd_t2_pkg;
   localparam int unsigned BITS_COUNT_W = 6;
   localparam int unsigned PARTS_MAX = LAYERS_MAX;
   localparam int unsigned PART_W = $clog2(PARTS_MAX + 1);
+  localparam int unsigned BIN_W = $clog2(PARTS_MAX);
 
   // Precincts and blocks are counted from the tile's first precinct, never
   // from the grid origin, so a precinct offset keeps TILE_W bits. A band's
@@ -75,6 +76,13 @@ package hd_t2_pkg;
 
   localparam int unsigned SEGS_BEAT = 4;
   localparam int unsigned SEG_W = $clog2(SEGS_BEAT + 1);
+
+  // A block's bytes never pass its code-byte area, at most 31,168 bytes, so
+  // a segment length keeps 15 bits and Lblock, which is at most the bit
+  // length of a segment, keeps 4.
+  localparam int unsigned SEG_LEN_W = 15;
+  localparam int unsigned LBLOCK_MAX = 15;
+  localparam int unsigned LBLOCK_W = $clog2(LBLOCK_MAX + 1);
   localparam int unsigned PACK_W = 48;
 
   typedef enum logic [2:0] {
@@ -104,6 +112,12 @@ package hd_t2_pkg;
 
   function automatic int unsigned level_nodes(input int unsigned level);
     return int'((longint'(BLOCKS_MAX) * node_factor(level)) >> NODE_SHIFT);
+  endfunction
+
+  // Bits of a node address of level k, whose nodes all lie below
+  // level_nodes(k)
+  function automatic int unsigned level_addr_bits(input int unsigned level);
+    return (level_nodes(level) > 1) ? $clog2(level_nodes(level)) : 1;
   endfunction
 
   // The coder forms floor(B F_k / 2^24) as floor(B f_k / 2^s_k) with the
@@ -154,23 +168,24 @@ package hd_t2_pkg;
 
   // A beat inside the coder, and its state through the tree levels
   typedef struct packed {
-    hd_coder_op_e                    op;
-    logic                            trial;
-    logic                            sop;
-    logic                            eph;
-    logic                            nonempty;
-    logic [15:0]                     packet;
-    logic [4:0]                      layer;
-    logic                            first;
-    logic                            last;
-    logic                            included;
-    logic [PASS_W-1:0]               new_passes;
-    logic [PLANE_W-1:0]              zero_planes;
-    logic [4:0]                      lblock;
-    logic [4:0]                      lblock_need;
-    logic [SEG_W-1:0]                seg_count;
-    logic [SEGS_BEAT-1:0][LEN_W-1:0] seg_length;
-    logic [SEGS_BEAT-1:0][2:0]       seg_log2;
+    hd_coder_op_e                        op;
+    logic                                trial;
+    logic                                sop;
+    logic                                eph;
+    logic                                nonempty;
+    // the first packet after a clear, which numbers its packets from zero
+    logic                                restart;
+    logic [4:0]                          layer;
+    logic                                first;
+    logic                                last;
+    logic                                included;
+    logic [PASS_W-1:0]                   new_passes;
+    logic [PLANE_W-1:0]                  zero_planes;
+    logic [LBLOCK_W-1:0]                 lblock;
+    logic [LBLOCK_W-1:0]                 lblock_need;
+    logic [SEG_W-1:0]                    seg_count;
+    logic [SEGS_BEAT-1:0][SEG_LEN_W-1:0] seg_length;
+    logic [SEGS_BEAT-1:0][2:0]           seg_log2;
   } hd_coder_beat_t;
 
   typedef struct packed {
@@ -255,12 +270,10 @@ package hd_t2_pkg;
     hd_blk_state_t    s;
   } hd_t2_state_t;
 
-  // A block's bytes never pass its code-byte area, at most 31,168 bytes, so
-  // the stored lengths keep 15 bits and Lblock, which is at most the bit
-  // length of a segment, keeps 4. This word fills a 64-bit and a 16-bit
-  // macro column.
-  localparam int unsigned STATE_LEN_W = 15;
-  localparam int unsigned STATE_LBLOCK_W = 4;
+  // The stored lengths and Lblock keep the coder's widths. This word fills
+  // a 64-bit and a 16-bit macro column.
+  localparam int unsigned STATE_LEN_W = SEG_LEN_W;
+  localparam int unsigned STATE_LBLOCK_W = LBLOCK_W;
 
   typedef struct packed {
     logic [STATE_LEN_W-1:0]    final_length;
