@@ -144,7 +144,9 @@ Yosys and ``read_slang``, keeping the hierarchy, with the Liberty views of
 the macros loaded as black boxes. Each unit is then taken from that
 hierarchy, flattened and mapped. Flattening lets constants and unread
 outputs of a sub-unit be removed across its boundary, which takes about a
-fifth of the cells and flops out of the lane. Adders are built as
+fifth of the cells and flops out of the lane. ``hd_dwt`` keeps its
+sub-units, because ``abc`` maps them in about a minute but had not mapped
+the flattened unit after 45 minutes. Adders are built as
 Kogge-Stone carry trees, flops are mapped with ``dfflibmap`` and the logic
 with ``abc`` at a 15,625 ps target, all against the slow standard-cell
 Liberty. A unit that holds a flop array of more than 4,096 bits fails,

@@ -116,14 +116,20 @@ python3 syn/memories.py $params --json "$build/memories.json" > "$build/memories
 # Unit synthesis and timing
 # -----------------------------------------------------------------------------
 
-# Each unit is flattened before mapping, so that constants and unread
-# outputs of its sub-units are removed across their boundaries. Kogge-Stone
-# carry trees replace the default adders before mapping.
+# Each unit but hd_dwt is flattened before mapping, so that constants and
+# unread outputs of its sub-units are removed across their boundaries.
+# Kogge-Stone carry trees replace the default adders before mapping.
 run_unit() {
   local unit=$1
   local dir=$build/$unit
   local top
+  local flatten=flatten
   top=$(unit_top "$unit")
+
+  # Abc maps the sub-units of hd_dwt in about a minute, but had not finished
+  # the flattened unit after 45 minutes, so hd_dwt keeps its hierarchy.
+  [ "$unit" = dwt ] && flatten=""
+
   mkdir -p "$dir"
   rm -f "$dir/timing.log"
 
@@ -136,7 +142,7 @@ run_unit() {
     yosys -q -l "$dir/yosys.log" -p "read_rtlil $build/elab.il; \
       hierarchy -top ${instance[$unit]}; \
       rename -top $top; \
-      flatten; \
+      $flatten; \
       synth -top $top -run begin:fine; \
       select t:\$mem_v2; \
       write_json -selected $dir/memories.json; \
