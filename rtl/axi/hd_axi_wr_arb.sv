@@ -47,6 +47,11 @@ module hd_axi_wr_arb
 );
 
   localparam int unsigned W_ENTRY_W = CLIENT_W + 8;
+  localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
+  // Three entries let an offer be made every clock while the port takes one
+  // address a clock, because the offer counts the entry it may fill.
+  localparam int unsigned AW_QUEUE_DEPTH = 3;
+  localparam int unsigned AW_COUNT_W = $clog2(AW_QUEUE_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Client bundles to flat arrays
@@ -63,8 +68,10 @@ module hd_axi_wr_arb
   logic [CLIENTS-1:0]                 client_wlast;
   logic [CLIENTS-1:0]                 take_last;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CLIENTS-1:0]                 offer;
   logic [CLIENTS-1:0]                 grant;
   logic [CLIENTS-1:0]                 w_take;
+  logic [        1:0]                 b_resp_q;
   logic [CLIENTS-1:0]                 b_hit;
   logic [CLIENTS-1:0]                 sink_take;
   logic [CLIENTS-1:0]                 sink_respond;
@@ -83,87 +90,116 @@ module hd_axi_wr_arb
     assign client_wdata[c]   = client[c].wdata;
     assign client_wstrb[c]   = client[c].wstrb;
     assign client_wlast[c]   = client[c].wlast;
-    assign client[c].awready = grant[c] || sink_take[c];
+    assign client[c].awready = (offer[c] && !flush) || sink_take[c];
     assign client[c].wready  = w_take[c];
     assign client[c].bvalid  = b_hit[c] || sink_respond[c];
-    assign client[c].bresp   = sink_respond[c] ? AXI_RESP_OKAY : m_bresp;
+    assign client[c].bresp   = sink_respond[c] ? AXI_RESP_OKAY : b_resp_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Address arbitration
+  // Address offers
   // ---------------------------------------------------------------------------
 
-  logic [ CLIENTS-1:0][COUNT_W-1:0] outstanding;
-  logic [ CLIENTS-1:0]              eligible;
-  logic [CLIENT_W-1:0]              last_winner;
-  logic [CLIENT_W-1:0]              winner;
-  logic                             any_grant;
-  logic                             aw_valid_q;
-  logic [CLIENT_W-1:0]              aw_client_q;
-  logic [  ADDR_W-1:0]              aw_addr_q;
-  logic [         7:0]              aw_len_q;
-  logic                             aw_load;
-  logic                             w_queue_ready;
-
-  assign aw_load = (!aw_valid_q || m_awready) && w_queue_ready;
+  // AWREADY of a client comes from a register, so neither the port's AWREADY
+  // nor another client's AWVALID reaches it. The offer of each clock goes to
+  // the next requesting client in turn and stays parked on the last winner
+  // when none is waiting, so a client that keeps AWVALID high is taken every
+  // clock. An offer holds room in both queues and under the client's limit
+  // for the burst it may take.
+  logic [   CLIENTS-1:0][COUNT_W-1:0] outstanding;
+  logic [   CLIENTS-1:0]              room_next;
+  logic [   CLIENTS-1:0]              eligible;
+  logic                               offer_valid_q;
+  logic [  CLIENT_W-1:0]              last_winner;
+  logic [  CLIENT_W-1:0]              winner;
+  logic                               any_winner;
+  logic                               take;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               aw_queue_ready;
+  logic                               w_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AW_COUNT_W-1:0]              aw_queue_count;
+  logic [ W_COUNT_W-1:0]              w_queue_count;
+  logic                               queue_room;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      eligible[c] = req_valid[c] && (outstanding[c] < COUNT_W'(OUTSTANDING_MAX)) && !flush
-          && aw_load;
+      offer[c] = offer_valid_q && (last_winner == CLIENT_W'(c));
+      grant[c] = offer[c] && req_valid[c] && !flush;
+    end
+  end
+
+  assign take = |grant;
+  assign queue_room = (32'(aw_queue_count) + 32'(take) < AW_QUEUE_DEPTH)
+      && (32'(w_queue_count) + 32'(take) < W_QUEUE_DEPTH);
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      room_next[c] = !flush && queue_room
+          && (32'(outstanding[c]) + 32'(grant[c]) < OUTSTANDING_MAX);
+      eligible[c] = req_valid[c] && !grant[c] && room_next[c];
     end
   end
 
   // Search from the client after the last winner, wrapping once
   always_comb begin
     logic [CLIENT_W:0] index;
-    winner    = last_winner;
-    any_grant = 1'b0;
+    winner     = last_winner;
+    any_winner = 1'b0;
     for (int step = CLIENTS; step >= 1; step--) begin
       index = (CLIENT_W + 1)'(last_winner) + (CLIENT_W + 1)'(step);
       if (index >= (CLIENT_W + 1)'(CLIENTS)) begin
         index = index - (CLIENT_W + 1)'(CLIENTS);
       end
       if (eligible[index[CLIENT_W-1:0]]) begin
-        winner    = index[CLIENT_W-1:0];
-        any_grant = 1'b1;
+        winner     = index[CLIENT_W-1:0];
+        any_winner = 1'b1;
       end
-    end
-  end
-
-  always_comb begin
-    grant = '0;
-    if (any_grant) begin
-      grant[winner] = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aw_valid_q  <= 1'b0;
-      last_winner <= CLIENT_W'(CLIENTS - 1);
+      offer_valid_q <= 1'b0;
+      last_winner   <= CLIENT_W'(CLIENTS - 1);
     end else begin
-      if (any_grant) begin
-        aw_valid_q  <= 1'b1;
+      offer_valid_q <= any_winner || room_next[last_winner];
+      if (any_winner) begin
         last_winner <= winner;
-      end else if (m_awready) begin
-        aw_valid_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (any_grant) begin
-      aw_client_q <= winner;
-      aw_addr_q   <= req_addr[winner];
-      aw_len_q    <= req_len[winner];
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Address queue
+  // ---------------------------------------------------------------------------
 
-  assign m_awvalid = rst_n && aw_valid_q;
-  assign m_awid    = ID_MAP[aw_client_q];
-  assign m_awaddr  = aw_addr_q;
-  assign m_awlen   = aw_len_q;
+  logic                aw_queue_valid;
+  logic [CLIENT_W-1:0] aw_client;
+  logic [  ADDR_W-1:0] aw_addr;
+  logic [         7:0] aw_len;
+
+  hd_fifo #(
+      .WIDTH(CLIENT_W + ADDR_W + 8),
+      .DEPTH(AW_QUEUE_DEPTH)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (take),
+      .in_ready (aw_queue_ready),
+      .in_data  ({last_winner, req_addr[last_winner], req_len[last_winner]}),
+      .out_valid(aw_queue_valid),
+      .out_ready(m_awready),
+      .out_data ({aw_client, aw_addr, aw_len}),
+      .count    (aw_queue_count)
+  );
+
+  assign m_awvalid = rst_n && aw_queue_valid;
+  assign m_awid    = ID_MAP[aw_client];
+  assign m_awaddr  = aw_addr;
+  assign m_awlen   = aw_len;
   assign m_awsize  = AXI_SIZE_16B;
   assign m_awburst = AXI_BURST_INCR;
   assign m_awlock  = 1'b0;
@@ -175,21 +211,17 @@ module hd_axi_wr_arb
   // Write data in address order
   // ---------------------------------------------------------------------------
 
-  logic                                 w_head_valid;
-  logic [                W_ENTRY_W-1:0] w_head;
-  logic [                 CLIENT_W-1:0] w_client;
-  logic [                          7:0] w_len;
-  logic [                          7:0] beat_q;
-  logic                                 beat_last;
-  logic                                 src_valid;
-  logic [               AXI_DATA_W-1:0] src_data;
-  logic [               AXI_STRB_W-1:0] src_strb;
-  logic                                 skid_ready;
-  logic                                 beat_take;
-  // Occupancy is not needed, in_ready already limits the grants
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(W_QUEUE_DEPTH + 1)-1:0] w_queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  w_head_valid;
+  logic [ W_ENTRY_W-1:0] w_head;
+  logic [  CLIENT_W-1:0] w_client;
+  logic [           7:0] w_len;
+  logic [           7:0] beat_q;
+  logic                  beat_last;
+  logic                  src_valid;
+  logic [AXI_DATA_W-1:0] src_data;
+  logic [AXI_STRB_W-1:0] src_strb;
+  logic                  skid_ready;
+  logic                  beat_take;
 
   hd_fifo #(
       .WIDTH(W_ENTRY_W),
@@ -198,9 +230,9 @@ module hd_axi_wr_arb
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (any_grant),
+      .in_valid (take),
       .in_ready (w_queue_ready),
-      .in_data  ({winner, req_len[winner]}),
+      .in_data  ({last_winner, req_len[last_winner]}),
       .out_valid(w_head_valid),
       .out_ready(beat_take && beat_last),
       .out_data (w_head),
@@ -322,11 +354,30 @@ module hd_axi_wr_arb
   // Write responses and outstanding bursts
   // ---------------------------------------------------------------------------
 
+  // Responses pass through a register on their way to the clients
+  logic                b_valid_q;
+  logic [AXI_ID_W-1:0] b_id_q;
+
   assign m_bready = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_bvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_bvalid) begin
+      b_id_q   <= m_bid;
+      b_resp_q <= m_bresp;
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      b_hit[c] = m_bvalid && (m_bid == ID_MAP[c]);
+      b_hit[c] = b_valid_q && (b_id_q == ID_MAP[c]);
     end
   end
 
@@ -335,7 +386,7 @@ module hd_axi_wr_arb
       if (!rst_n) begin
         outstanding[c] <= '0;
       end else begin
-        outstanding[c] <= outstanding[c] + COUNT_W'(grant[c]) - COUNT_W'(b_hit[c] && m_bready);
+        outstanding[c] <= outstanding[c] + COUNT_W'(grant[c]) - COUNT_W'(b_hit[c]);
       end
     end
   end
@@ -354,7 +405,7 @@ module hd_axi_wr_arb
     end
   end
 
-  assign idle = !aw_valid_q && !w_head_valid && !w_out_valid && (outstanding == '0)
+  assign idle = !aw_queue_valid && !w_head_valid && !w_out_valid && (outstanding == '0)
       && (sink_busy == '0)
       && (req_valid == '0);
 

@@ -29,7 +29,12 @@ module hd_axi_wr_chk
     input logic                               m_bready,
     input logic [  AXI_ID_W-1:0]              m_bid,
     input logic [   CLIENTS-1:0]              req_valid,
+    input logic [   CLIENTS-1:0]              offer,
     input logic [   CLIENTS-1:0]              grant,
+    input logic                               take,
+    input logic                               aw_queue_ready,
+    input logic                               w_queue_ready,
+    input logic [   CLIENTS-1:0]              b_hit,
     input logic [   CLIENTS-1:0]              w_take,
     input logic [   CLIENTS-1:0]              client_wvalid,
     input logic [   CLIENTS-1:0]              client_wlast,
@@ -82,6 +87,9 @@ module hd_axi_wr_chk
   a_b_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_bvalid |-> b_known);
 
+  a_b_hit_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(b_hit));
+
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     a_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,10 +102,34 @@ module hd_axi_wr_chk
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
         req_valid[c] && !grant[c] |=> req_valid[c]);
+
+    a_offer_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offer[c] |-> outstanding[c] < COUNT_W'(OUTSTANDING_MAX));
+
+    a_grant_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) grant[c] |-> offer[c] && req_valid[c]);
+
+    a_b_hit_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) b_hit[c] |-> outstanding[c] != '0);
   end
 
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  a_offer_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(offer));
+
+  // ---------------------------------------------------------------------------
+  // Address and data queues
+  // ---------------------------------------------------------------------------
+
+  // An offer holds its queue entries, so a taken address always has room
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> aw_queue_ready && w_queue_ready);
+
+  a_take_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) take == (grant != '0));
 
   // ---------------------------------------------------------------------------
   // Flush

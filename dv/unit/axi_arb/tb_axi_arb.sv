@@ -71,6 +71,9 @@ module axi_arb_env
   int   bursts;
   int   error_pct;
   int   flush_at;
+  int   streak_pct;
+  int   max_len;
+  bit   full_rate;
   int   cycle = 0;
 
   always #5 clk = !clk;
@@ -298,15 +301,23 @@ module axi_arb_env
         pending.delete();
         beat = 0;
       end else begin
-        // every accepted burst gets its beats, in a flush too
+        // every accepted burst gets its beats, in a flush too, and a streak
+        // keeps AWVALID high with the next address
         if (wr_client[c].awvalid && wr_client[c].awready) begin
           pending.push_back('{wr_client[c].awaddr, int'(wr_client[c].awlen), flush});
-          wr_client[c].awvalid <= 1'b0;
           wr_sent[c]++;
           if (flush) sunk_bursts++;
+          if (!flush && wr_sent[c] < bursts && chance(streak_pct)) begin
+            int len;
+            len = int'($urandom % max_len);
+            wr_client[c].awaddr <= legal_address(len) | 32'h0100_0000;
+            wr_client[c].awlen  <= 8'(len);
+          end else begin
+            wr_client[c].awvalid <= 1'b0;
+          end
         end else if (!wr_client[c].awvalid && !flush && wr_sent[c] < bursts && chance(30)) begin
           int len;
-          len = int'($urandom % 16);
+          len = int'($urandom % max_len);
           wr_client[c].awvalid <= 1'b1;
           wr_client[c].awaddr  <= legal_address(len) | 32'h0100_0000;
           wr_client[c].awlen   <= 8'(len);
@@ -321,7 +332,7 @@ module axi_arb_env
             beat++;
           end
         end
-        if (pending.size() != 0 && chance(70)) begin
+        if (pending.size() != 0 && (full_rate || chance(70))) begin
           wr_client[c].wvalid <= 1'b1;
           wr_client[c].wdata  <= pattern(c, pending[0].addr + 32'(16 * beat));
           wr_client[c].wstrb  <= '1;
@@ -362,6 +373,9 @@ module axi_arb_env
   int           rd_error_reports;
   int           wr_error_reports;
   int           zero_beats;
+  int           port_beats;
+  int           first_beat = -1;
+  int           last_beat;
   int           rd_started       [32];
 
   function automatic logic [1:0] random_resp();
@@ -447,9 +461,12 @@ module axi_arb_env
           fail("AW attributes");
         aw_queue.push_back('{int'(awid), awaddr, int'(awlen), random_resp(), 0});
       end
-      awready <= chance(60);
+      awready <= full_rate || chance(60);
       if (wvalid && wready) begin
         slave_burst_t head;
+        port_beats++;
+        if (first_beat < 0) first_beat = cycle;
+        last_beat = cycle;
         if (aw_queue.size() == 0) fail("W beat ahead of its address at the checkpoint");
         head = aw_queue[0];
         if (wstrb == '0) begin
@@ -460,7 +477,7 @@ module axi_arb_env
           fail($sformatf("write data mismatch for ID %0d", head.id));
         if (wlast !== (w_beat == head.len)) fail("WLAST misplaced");
         if (wlast) begin
-          head.due = cycle + 1 + int'($urandom % 30);
+          head.due = cycle + 1 + (full_rate ? 0 : int'($urandom % 30));
           b_queue[head.id].push_back(head);
           void'(aw_queue.pop_front());
           w_beat = 0;
@@ -469,7 +486,7 @@ module axi_arb_env
         end
       end
       // W is held until its address has arrived, so every beat has a burst
-      wready <= chance(70) && (aw_queue.size() != 0);
+      wready <= (full_rate || chance(70)) && (aw_queue.size() != 0);
 
       // write response
       if (bvalid && bready) begin
@@ -485,7 +502,7 @@ module axi_arb_env
           id = (start + i) % 32;
           if (pick < 0 && b_queue[id].size() != 0 && b_queue[id][0].due <= cycle) pick = id;
         end
-        if (pick >= 0 && chance(60)) begin
+        if (pick >= 0 && (full_rate || chance(60))) begin
           slave_burst_t done;
           done = b_queue[pick].pop_front();
           bvalid <= 1'b1;
@@ -530,6 +547,9 @@ module axi_arb_env
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 200;
     if (!$value$plusargs("errors=%d", error_pct)) error_pct = 0;
     if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = 0;
+    full_rate = $test$plusargs("full_rate");
+    if (!$value$plusargs("streak=%d", streak_pct)) streak_pct = full_rate ? 100 : 0;
+    if (!$value$plusargs("max_len=%d", max_len)) max_len = 16;
     void'($urandom(seed + SEED_SHIFT));
     rst_n = 1'b0;
     flush = 1'b0;
@@ -555,6 +575,15 @@ module axi_arb_env
     if (wr_error_reports != wr_errors_sent) fail("write error reports");
     $display("%s: reads %0d, writes %0d, read error beats %0d, write errors %0d", NAME,
              RD_CLIENTS * bursts, WR_CLIENTS * bursts, rd_errors_sent, wr_errors_sent);
+
+    // With an always-ready slave the write port carries a beat every clock
+    if (full_rate) begin
+      real rate;
+      rate = real'(port_beats) / real'(last_beat - first_beat + 1);
+      $display("%s: %0d write beats in %0d clocks (%.3f a clock)", NAME, port_beats,
+               last_beat - first_beat + 1, rate);
+      if (rate < 0.9) fail("write beats below 0.9 a clock at full rate");
+    end
     done = 1'b1;
   end
 
