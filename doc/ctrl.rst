@@ -233,16 +233,34 @@ validated again after ``RESUME``.
 ``hd_axi_rd_arb`` and ``hd_axi_wr_arb`` take an array of client interfaces
 (``hd_axi_rd_if.arb`` and ``hd_axi_wr_if.arb``), which Verilator 5.052
 accepts. Grants are round robin per burst from the client after the last
-winner, and a client at its outstanding limit is skipped. The AR and AW
-outputs are registered, so one burst can be granted every clock.
+winner, and a client at its outstanding limit is skipped. The read arbiter
+grants in the clock of the request and registers AR, so one burst can be
+granted every clock. Read data is routed by ``RID`` and ``RREADY`` follows
+the addressed client.
 
-Read data is routed by ``RID`` and ``RREADY`` follows the addressed client.
-The write arbiter queues the granted client and length of up to four bursts
-and sends their W beats in grant order through a skid register. ``WLAST`` is
-generated from the beat count. ``BREADY`` is high outside reset and ``BID``
-is mapped back to the client through the ``ID_MAP`` parameter.
-``hd_axi_pkg::port_b_write_id_map`` gives lane *n* ID *n* and the last
-client ID 16.
+The write arbiter drives every client's ``AWREADY`` from a register. In
+each clock one client holds the offer, which is the next client after the
+last winner that requested in the clock before and was below its limit, or
+the last winner again when no other client was waiting. The offered client
+is granted in any clock in which its ``AWVALID`` is high and no flush runs.
+A client that holds ``AWVALID`` high is therefore granted every clock while
+no other client waits, and a client that is not offered when it raises
+``AWVALID`` is granted one clock later at the earliest. An offer is made
+only with room in both queues and below the client's outstanding limit for
+the burst it may take, so a granted address is never refused.
+
+Granted addresses wait in a queue of three entries, whose head drives the
+AW channel of the port. Three entries let an offer be made every clock
+while the port takes an address a clock, because an offer counts the entry
+that its grant may fill. The client and length of up to four granted bursts
+wait in a second queue, and their W beats are sent in grant order through a
+skid register. ``WLAST`` is generated from the beat count. ``BREADY`` is
+high outside reset. A write response is registered, mapped back to its
+client by ``BID`` through the ``ID_MAP`` parameter and given to the client
+one clock after ``BVALID`` on the port, and the client's outstanding count
+falls in that clock. ``hd_axi_pkg::port_b_write_id_map`` gives lane *n* ID
+*n* and the last client ID 16. No input of the port reaches an output to a
+client without a register between them.
 
 While ``flush`` is high no burst is granted to the port. The units keep an
 address they already offer until it is taken, and keep the beats of every
@@ -273,7 +291,11 @@ one clock after the enabled causes, the 130-clock submit, queue and status
 counts, held job offers, flush until idle, AXI VALID stability, burst
 legality, outstanding limits, responses that match an outstanding burst, the
 RREADY rule, no grant during a flush and no address offered when a flush
-ends. The flush rules are written twice, as
+ends. ``hd_axi_wr_chk`` also asserts that at most one client holds the
+offer, that an offer is made only below the client's limit, that a grant
+goes only to the offered client with ``AWVALID`` high, that both queues have
+room for every granted address, and that a response reaches at most one
+client, which has a burst outstanding. The flush rules are written twice, as
 concurrent properties and as single clocked expressions for the proof flow.
 No proof has been run on them.
 
@@ -331,10 +353,18 @@ The tests are listed below.
        overflow in mid-traffic, then RESUME or FLUSH
    * - ``ctrl_reset_s8``
      - Reset in mid-traffic and an access in the first clock after it
-   * - ``axi_arb_*``
+   * - ``axi_arb_rand_*``, ``axi_arb_err_s3``, ``axi_arb_flush_*``
      - Random clients, random slave latency, responses out of order across
        IDs, error responses, and flushes in mid-traffic with clients that
        keep their offered addresses, answered by the arbiter
+   * - ``axi_arb_streak_s7``, ``axi_arb_streak_flush_s8``
+     - Write clients that keep ``AWVALID`` high with the next address after
+       a handshake (``+streak``), the second with errors and a flush
+   * - ``axi_arb_rate_s9``, ``axi_arb_rate_s10``
+     - An always-ready slave and write clients that keep ``AWVALID`` and
+       ``WVALID`` high (``+full_rate``), with one-beat bursts in the first
+       (``+max_len=1``). Each write port must carry at least 0.9 beats a
+       clock from its first beat to its last
 
 The expected outcome of every descriptor comes from a validation model in
 the testbench written from the encoder specification. Register offsets and
@@ -348,10 +378,12 @@ test T=<folder or test>``.
 
    * - Run
      - Result
-   * - ``axi_arb``, six tests
-     - All pass. The flush tests answered 3 and 7 to 8 offered bursts a
-       port inside the arbiters. These were run from a binary built with
-       the runner's options but ``-O0`` for Verilator and the C++.
+   * - ``axi_arb``, ten tests, on commit 5136c0c
+     - All pass. The flush tests answered 2 to 3 offered bursts on port A
+       and 7 to 8 on port B inside the arbiters. Both rate tests carried
+       one write beat a clock on both ports (600 and 3,000 beats of
+       one-beat bursts in ``axi_arb_rate_s9``, 2,624 and 12,623 beats in
+       ``axi_arb_rate_s10``).
    * - ``ctrl``, 24 tests
      - All pass. Field refusals up to PRECINCT were written 134 to 150
        clocks after the end of their ``SUBMIT`` in ``ctrl_refuse_bound``.

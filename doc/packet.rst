@@ -54,9 +54,11 @@ are listed below.
 1.1 Tile start
 --------------
 
-At the job handshake the engine copies the descriptor, the slot layout, the
-per-layer ``every_pass`` flags and thresholds, and then runs three steps at
-once.
+At the job handshake the engine copies the descriptor and the slot layout,
+and then runs three steps at once. The per-layer ``every_pass`` flags and
+thresholds are not copied. The engine reads them from the allocation buffer
+of ``hd_t2`` (section 1.5) through the whole run, because that buffer takes
+the next allocation only after the run has ended.
 
 1. ``hd_t2_geom`` fills its band table in block-numbering order through a
    three-stage pipeline, one band a clock: bounds, grids, then area and
@@ -155,10 +157,12 @@ contribution.
      - Block-state read, blocks in flight, fill-record lookup
    * - Request
      - ``hd_t2_ahead``
-     - Pass-table or code-byte address of the block, port B request
+     - Pass-table or code-byte address of the block from one multiplier,
+       port B request
    * - Queue
      - ``hd_t2_ahead``
-     - Up to 16 steps whose reads are in flight, in walk order
+     - Up to 16 steps whose reads are in flight, in walk order, with the
+       block state at the widths of the block-state memory
    * - Step
      - ``hd_t2_block``
      - Pass entries, contribution or packet end to the coder, block-state
@@ -473,8 +477,8 @@ handshake of one operation a clock, and the operations are listed below.
      - Action
    * - ``COP_CLEAR``
      - none
-     - Starts a tile: resets the trial number and drops the node each level
-       holds, in one clock
+     - Starts a tile: drops the node each level holds and numbers the next
+       packet 0, in one clock
    * - ``COP_BAND``
      - ``width``, ``height``, ``base``
      - Starts a precinct-band of ``width`` by ``height`` blocks whose leaves
@@ -487,8 +491,9 @@ handshake of one operation a clock, and the operations are listed below.
      - ``x``, ``y``, ``first``, ``layer``
      - Carries the layer up the inclusion tree when ``first`` is set
    * - ``COP_OPEN``
-     - ``sop``, ``eph``, ``packet``, ``nonempty``
-     - Writes SOP and the first header bit
+     - ``sop``, ``eph``, ``nonempty``
+     - Writes SOP with the packet's number (section 3.3) and the first
+       header bit
    * - ``COP_CODE``
      - ``x``, ``y``, head and segments
      - Codes one block's inclusion, zero bit-planes, pass count, Lblock
@@ -532,6 +537,15 @@ each with its byte length and floor(log2 p), oldest first. A contribution of
 n segments takes max(1, ceil(n / 4)) beats, one a clock, and ``last`` marks
 its final beat.
 
+The coder keeps 15 bits of a segment length and 4 bits of ``lblock`` and
+``lblock_need``, because a block's bytes never pass its code-byte area, at
+most 31,168 bytes (encoder specification, section 9), and Lblock never
+exceeds the bit length of a segment length. A source must stay within these
+widths, although the interface carries 5 bits of Lblock and the full
+lengths. ``hd_t2_coder_chk`` asserts both on every coded beat. The
+interface also carries ``packet`` on ``COP_OPEN``, which the coder does not
+read.
+
 The stuffing after a 0xFF header byte depends on the header bits, not only
 on their count, so the dry run must give the true length of every segment.
 With one segment a contribution the source takes it as the difference of the
@@ -541,11 +555,11 @@ the segment ends as they arrive. Its block state holds the terms of the
 closed segments, so ``lblock_need`` is known for the first beat.
 
 With ``trial`` set, a ``COP_MARK`` or ``COP_CODE`` writes its node changes
-to a trial copy tagged with the trial number, which is read back only in the
-same trial. A rejected trial therefore leaves the committed trees unchanged.
-A walk with ``trial`` clear, which is every walk of ``hd_t2`` and the commit
-sweep of ``hd_rate``, writes the committed state. At most 2^18 - 1 trials may
-run between two clears.
+to a trial copy, which the node's first ``COP_MARK`` in each trial starts
+from the committed node (section 3.4). A rejected trial therefore leaves the
+committed trees unchanged, and any number of trials may run between two
+clears. A walk with ``trial`` clear, which is every walk of ``hd_t2`` and
+the commit sweep of ``hd_rate``, writes the committed state.
 
 The fields of ``hd_t2_hdr_if`` are listed below.
 
@@ -611,6 +625,18 @@ in order.
      - ``hd_t2_pack``
      - Bit packing with stuffing, SOP, padding and EPH, packet size
 
+With ``PAYLOAD_RAM`` set, which only the coder of ``hd_t2`` has, the fields
+of a beat that only the head and segment stages read do not pass through
+the tree levels: ``first``, ``included``, ``nonempty``, the restart bit of
+section 3.3, the pass count, ``lblock``, ``lblock_need`` and the segments,
+95 bits. The address stage writes them into a ring of 64 words in a
+two-port memory, at a pointer that moves on with every advance of the
+pipeline. Every tree level moves on the same advance, so they are read back
+as the beat enters the leaf level and join it in the leaf register. The
+tree registers carry zeros in their place, and the word read holds while
+the pipeline waits. ``hd_t2_coder_chk`` compares every word read at the
+leaf level with a shadow of the beats in flight.
+
 3.1 Tree levels
 ---------------
 
@@ -671,9 +697,12 @@ factors are listed in ``hd_t2_pkg``, and ``hd_t2_coder_chk`` compares the
 two forms over every ``base`` at time zero. The row
 base of every level is kept in a register and moved by the level's width
 each time the block row crosses a node boundary of that level, so no
-multiplier is used per block. The levels hold 10,349 nodes in all, and
-their depths are listed below; the tag-tree bound is checked for every band
-of up to 4,096 blocks.
+multiplier is used per block. A level visits only nodes below its node
+count, so only the address bits of that range, ceil(log2) of the count,
+travel down the tree, and ``hd_t2_coder_chk`` asserts that every walk step's
+address at each level up to the band's top lies in that range. The levels
+hold 10,349 nodes in all, and their depths are listed below; the tag-tree
+bound is checked for every band of up to 4,096 blocks.
 
 .. list-table::
    :header-rows: 1
@@ -692,12 +721,12 @@ of up to 4,096 blocks.
 The nodes are never cleared. A ``COP_LAYOUT`` step whose block sits at a
 node's first block in raster order, column and row multiples of 2^k at
 level k, is the node's first step of the tile, and it takes the cleared
-node (values at their maximum, lower bounds zero, nothing known, trial tag
-zero) in place of the word read. ``COP_CLEAR`` only resets the trial number
-and drops the node each level holds, which belongs to the tile before. The
-clear of 4,096 addresses a tile is gone. ``hd_t2_coder_chk`` asserts that
-no ``COP_LAYOUT`` follows a ``COP_MARK`` or ``COP_CODE`` of the same tile,
-and ``hd_t2_level_chk`` that a coded zero bit-plane node has a value.
+node (values at their maximum, lower bounds zero, nothing known) in place of
+the word read. ``COP_CLEAR`` only drops the node each level holds, which
+belongs to the tile before, and restarts the packet numbers (section 3.3).
+The clear of 4,096 addresses a tile is gone. ``hd_t2_coder_chk`` asserts
+that no ``COP_LAYOUT`` follows a ``COP_MARK`` or ``COP_CODE`` of the same
+tile, and ``hd_t2_level_chk`` that a coded zero bit-plane node has a value.
 
 3.2 Header fields
 -----------------
@@ -707,8 +736,10 @@ and zero bit-plane codes, which are built from their top bit down in 32 and
 64 bits, so a level sets one bit at the code's length and shifts nothing.
 The head stage aligns both codes to bit 0 and joins the inclusion bits (a
 single bit for a block included before), the zero bit-plane bits, the
-pass-count codeword of T.800 Table B.4 and the Lblock increase. The two segment stages append each length in
-Lblock + floor(log2 p) bits. A beat holds up to 296 bits.
+pass-count codeword of T.800 Table B.4 and the Lblock increase. The two
+segment stages append each length in Lblock + floor(log2 p) bits, at most
+22 bits with Lblock at most 15 and floor(log2 p) at most 7. A beat holds up
+to 224 bits, 136 of head and four segment fields.
 
 3.3 Bit packer
 --------------
@@ -732,19 +763,37 @@ The output is a register with a valid/ready handshake. The whole pipeline
 advances together and stalls while the output is held or a long beat is
 being packed. With ``DRY`` set the bytes are counted and never offered.
 
+The packer numbers the packets for their SOP markers itself. ``Nsop`` is
+the count of ``COP_OPEN`` operations since the last ``COP_CLEAR``, reset
+or flush, modulo 2^16, and the packet index reported on ``hd_t2_hdr_if`` is
+the same number. The beat of the first ``COP_OPEN`` after a clear carries a
+restart bit, so the count does not travel with every beat. In ``hd_t2``,
+which clears the coder once a tile, this numbers the tile's packets from
+zero, and ``hd_t2_chk`` asserts that the number equals the ``packet`` field
+that the engine sends.
+
 3.4 Trials
 ----------
 
-With ``TRIAL`` set, each node word also holds a trial copy and an 18-bit
-trial tag, 48 bits in all, and the coder keeps a trial number that
-``COP_TRIAL`` advances and ``COP_CLEAR`` resets. A trial never lays out, so
-the copy holds what marking and coding change: the inclusion value, lower
-bound and known flag and the zero bit-plane known flag, and the zero
-bit-plane value is always the committed one. ``COP_LAYOUT`` ignores
-``trial`` and writes the committed node. Both operations are accepted only when the tree
-levels hold no operation, because an operation in them reads and stamps node
-words with the trial number of the moment. The coder of ``hd_rate`` is built
-with it, and the coder of ``hd_t2`` without it.
+With ``TRIAL`` set, each node word also holds a trial copy, 30 bits in all.
+A trial never lays out, so the copy holds what marking and coding change:
+the inclusion value, lower bound and known flag and the zero bit-plane
+known flag, and the zero bit-plane value is always the committed one.
+
+A trial's ``COP_MARK`` walk of a packet visits every block of the packet's
+precinct-bands in raster order before any other step of the trial reaches
+them, so its step at a node's first block (column and row multiples of 2^k
+at level k) is the node's first step of the trial. That step starts the
+copy from the committed node and writes it, even where it changes nothing,
+and every later step of the node in the same trial reads and writes the
+copy. No trial number is kept. ``COP_LAYOUT`` ignores ``trial`` and writes
+the committed node. ``COP_TRIAL`` and ``COP_CLEAR`` are accepted only when
+the tree levels hold no operation, so the steps of a trial never share the
+levels with those of the trial before, and a clear drops no node still in
+use. ``hd_t2_level_chk`` counts the trials as they pass each level and
+asserts that every trial step of a node follows the step that started its
+copy in the same trial. The coder of ``hd_rate`` is built with ``TRIAL``,
+and the coder of ``hd_t2`` without it.
 
 4. Codestream Writer
 ====================
@@ -850,20 +899,24 @@ The ports of the two units are listed below. Every unit also has ``clk``,
      - ``hd_done_if.unit``
      - Tile completion
 
-Each of the engine's readers queues up to 16 byte ranges, keeps its beats
-in a two-port memory (256 beats for pass entries, 128 for code bytes) ahead
-of four in flops, and issues a burst only with room for all of its beats,
-so ``RREADY`` is never low while read data is offered. A burst may follow
-the one being accepted in the next clock, so a run of one-beat reads takes
-one clock each while ``ARREADY`` is high. ``hd_rate`` uses the same reader
+Each of the engine's readers holds up to 16 byte ranges in one store with
+two read pointers. The address side takes a range before any of its beats
+can return, and the beats on the way out retire it. A range keeps 16 bits
+of byte count, enough for a block's pass entries (at most 255 of eight
+bytes) or its code bytes. The reader keeps its beats in a two-port memory
+(256 beats for pass entries, 128 for code bytes) ahead of four in flops,
+and issues a burst only with room for all of its beats, so ``RREADY`` is
+never low while read data is offered. A burst may follow the one being
+accepted in the next clock, so a run of one-beat reads takes one clock each
+while ``ARREADY`` is high. ``hd_rate`` uses the same reader
 with a 256-beat memory.
 
 6. Memories
 ===========
 
 The memories of the real run are listed below with the macros that
-``make memories`` chooses for them. ``hd_rate`` holds its own node memories
-and block records (rate stage datasheet).
+``make memories`` chooses for them on commit 5136c0c. ``hd_rate`` holds its
+own node memories and block records (rate stage datasheet).
 
 .. list-table::
    :header-rows: 1
@@ -884,6 +937,10 @@ and block records (rate stage datasheet).
      - 4,096 x 39 bits
      - ``hd_ram_1p``
      - 2 x 1P 4096x16 + 1P 4096x8
+   * - Beat payload ring of the header coder (section 3)
+     - 64 x 95 bits
+     - ``hd_ram_2p``
+     - 3 x 2P 64x32
    * - Codeword segments of one block, four a word
      - 64 x 108 bits
      - ``hd_ram_1p``
@@ -901,7 +958,7 @@ and block records (rate stage datasheet).
      - ``hd_ram_2p``, ``hd_fifo``
      - 4 x 2P 256x32
    * - Steps in flight
-     - 16 x 166 bits
+     - 16 x 138 bits
      - ``hd_fifo``
      - flops
    * - Blocks in flight
@@ -921,10 +978,10 @@ and block records (rate stage datasheet).
      - ``hd_ram_1p``
      - 2 x 1P 64x64
 
-The 68 macros take 4.60 mm² against the unit's budget of 5 mm² (the
-memory table of ``make synth U=t2`` on commit 4061b18), of which the
-block state takes 1.30 mm², the tree levels 1.71 mm², the fill records
-0.66 mm² and the band table 0.10 mm².
+The 71 macros take 4.94 mm² against the unit's budget of 5 mm² (``make
+memories`` on commit 5136c0c), of which the block state takes 1.30 mm², the
+tree levels 1.71 mm², the fill records 0.66 mm², the two readers 0.77 mm²,
+the payload ring 0.16 mm² and the band table 0.10 mm².
 
 A block's bytes never pass its code-byte area, at most 31,168 bytes
 (encoder specification, section 9), so the block state and the fill records
@@ -950,7 +1007,8 @@ port. A block has at most 148 passes, which fill 37 words.
 
 A node word holds the value, the lower bound and the known flag of the
 inclusion tree and the value and the known flag of the zero bit-plane
-tree, and with ``TRIAL`` also a trial copy and its tag, 48 bits.
+tree, 18 bits, and with ``TRIAL`` also a trial copy, 30 bits (section 3.4).
+Levels 8 to 12 are kept in flops in both coders.
 
 7. Verification
 ===============
@@ -1052,20 +1110,34 @@ initial state.
      - Reset in a tile header and in a body, then the tile again
      - pass
 
+``make test T=t2`` on commit 5136c0c passed 124 tests, every test of the
+folder's list but the two known failures of the rate stage (rate stage
+datasheet, section 6). The ``cs`` tests were not run on that commit.
+
 The bound checkers assert that the real run produces the tile-part sizes of
 the final dry run and takes every fill record, that every block summary
 loaded at tile start gives a pass count whose entries fit the slot's pass
 table (16 + 8 bytes a pass within ``table_stride``), that the head of the
 read-ahead queue holds while it waits, that a block step never offers an
 operation while the engine sends a clear, and that port B never offers a
-beat that the reader of its burst has no room for. ``hd_t2_coder_chk`` asserts
+beat that the reader of its burst has no room for. They also assert that
+the block state of every step queued in the read-ahead fits the widths of
+the block-state memory, that the coder's packet number of every
+``COP_OPEN`` equals the engine's count, and that the thresholds of the
+allocation buffer hold while the engine runs. ``hd_t2_coder_chk`` asserts
 the handshakes of the coder, that a clear never meets a tree operation in
 flight, that every layout step of a tile comes before its marking and
-coding, and the stuffing rule over the header byte stream outside SOP and
-EPH. ``hd_t2_level_chk``, bound to every tree level, asserts the node
-range and the bank ports of section 3.1. ``hd_t2_iter_chk`` asserts the
-search bound of section 1.3. The trial operation is driven only through the
-rate stage's dry run in the chained tests.
+coding, the widths of section 2, the address range of section 3.1, the
+payload ring of section 3, and the stuffing rule over the header byte stream
+outside SOP and EPH. ``hd_t2_level_chk``, bound to every tree level,
+asserts the node range and the bank ports of section 3.1 and the trial
+rule of section 3.4. ``hd_t2_fetch_chk``, bound to every ``hd_t2_fetch``,
+asserts that a refused request holds, that its byte count fits the bits
+kept, that the stored and waiting ranges stay within the store, and that
+no range is retired before the address side has taken it.
+``hd_t2_iter_chk`` asserts the search bound of section 1.3. The trial
+operation is driven only through the rate stage's dry run in the chained
+tests.
 
 The testbench prints the packet stage's clocks of every tile, from the job
 handshake to the last packet byte, and their sum over the test. The sums of

@@ -174,7 +174,8 @@ running trial. Their roles are kept once for the tile and change together
 after each bisection decision, so such a decision writes no memory. A kept
 fill trial writes the new point into the upper slot of its one block. Each
 layer starts with the upper slot at the committed end and the lower slot at
-the block's last pass.
+the block's last pass. Only the pass count of the lower slot is ever read,
+so only that count is stored for it (section 4).
 
 1.3 Sweeps
 ----------
@@ -282,10 +283,11 @@ searches, marking blocks without sending them to the coder, until the
 packet that holds the block to try. That packet is then coded twice, with
 the kept contributions and with the block's trial point, each as a coder
 trial of its own. The sweep total is the kept total less the bytes of the
-first run plus those of the second. The coder must be empty before the
-second run, because it stamps tree writes with the trial number current at
-the write. The walk then stays on that packet, and the next fill sweep takes
-up its search there unless the block it starts from lies earlier in the
+first run plus those of the second. The coder takes the trial of the
+second run only with its tree levels empty, so the kept packet has left the
+tree before the second run starts (packet stage datasheet, section 3.4).
+The walk then stays on that packet, and the next fill sweep takes up its
+search there unless the block it starts from lies earlier in the
 walk, in which case the search starts from the first packet.
 
 1.4 Layer sequence
@@ -408,10 +410,14 @@ round's accepted bounds change only as a block is marked.
 2. Commit
 =========
 
-After the last layer the used bins, in order, become the tile-parts.
-``hd_rate`` then sends the fill records and offers the allocation on
-``hd_alloc_if``. Once ``hd_t2`` has taken it, completion is reported on
-``done``. The allocation fields are listed below.
+After the last layer each used bin, in order, is moved down in the tally to
+the next tile-part, one bin a clock, so the bins then hold the bytes of the
+tile-parts and no second copy is kept. A bin moves to a tile-part at or
+below its own index, so no bin is overwritten before it is read, and the
+bins past the last tile-part end at zero. ``hd_rate`` then sends the fill
+records and offers the allocation on ``hd_alloc_if``. Once ``hd_t2`` has
+taken it, completion is reported on ``done``. The allocation fields are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -525,7 +531,8 @@ arriving, so a late pass entry is never taken for it.
 ===========
 
 The memories of the stage are listed below, all behind the project's
-wrappers.
+wrappers, with the macros that ``make memories`` chooses for them on commit
+5136c0c.
 
 .. list-table::
    :header-rows: 1
@@ -533,24 +540,44 @@ wrappers.
    * - Memory
      - Size
      - Wrapper
-   * - Pass cache
-     - 4 x 2,048 x 32 bits
+     - Macros
+   * - Pass cache, two entries a word
+     - 4 x 1,024 x 64 bits
      - ``hd_ram_1p``
+     - 4 x 1P 1024x64
    * - Block records with the fill marks
-     - 4,096 x 61 bits
+     - Two banks of 2,048 x 61 bits
      - ``hd_ram_banked``
-   * - Contribution slots
-     - 3 x 4,096 x 59 bits
+     - 2 x 2 x 1P 1024x64
+   * - Upper and trial slots
+     - 2 x two banks of 2,048 x 59 bits
      - ``hd_ram_banked``
-   * - Fill records, and pass counts while loading
-     - 4,096 x 39 bits
+     - 4 x 4 x 1P 512x64
+   * - Lower slot pass counts and flags
+     - Two banks of 2,048 x 9 bits
+     - ``hd_ram_banked``
+     - 2 x 4 x 1P 512x16
+   * - Fill records, low 32 bits of two records a word
+     - 2,048 x 64 bits
      - ``hd_ram_1p``
+     - 1P 2048x64
+   * - Fill records, upper 7 bits
+     - 4,096 x 7 bits
+     - ``hd_ram_1p``
+     - 1P 4096x8
    * - Port B read beats (``hd_t2_fetch``)
      - 256 x 128 bits
      - ``hd_ram_2p``
+     - 4 x 2P 256x32
    * - Coder nodes
-     - as in the packet stage datasheet, section 6
+     - 26 banks, 10,356 x 30 bits in all (packet stage datasheet,
+       section 3.1)
      - ``hd_ram_1p``
+     - 22, levels 8 to 12 in flops
+   * - Band table (``hd_t2_geom``)
+     - 64 x 128 bits
+     - ``hd_ram_1p``
+     - 2 x 1P 64x64
 
 ``hd_ram_banked`` holds the even and the odd block indices in two one-port
 banks of 2,048 words. A read takes its bank in its clock. A write whose bank
@@ -570,15 +597,31 @@ the set-up the loader's summary writes meet the reads of the layout walk,
 and the same rule holds the walk while a queue holds two entries.
 ``hd_ram_banked_chk`` asserts that no write finds its queue full.
 
-The banks of the block records and the slots are built from macros of at
-most 1,024 words (``DEPTH_MAX``), in two rows, because the source decides on
-the read data in the clock in which it arrives, and a 2,048-word macro
-delivers it about 1.7 ns later at the slow corner. This costs 0.29 mm² of
-macro area. Only layout, marking and code operations read the records and
-slots. The record of a committed block is written a clock after its code
-operation, with its new Lblock formed from the registered record and trial
-slot, and ``hd_rate_slots_chk`` asserts that no operation reads that block
-in the clock of the write.
+The source decides on the read data of the records and slots in the clock in
+which it arrives, so their banks are built from short macros
+(``DEPTH_MAX``). The block records take 1,024-word macros in two rows,
+because a 2,048-word macro delivers its data about 1.7 ns later at the slow
+corner. The slots, which feed the longest paths of the stage, among them the
+Lblock width of a contribution, take 512-word macros in four rows, which
+deliver their data sooner still. Only layout, marking and code operations
+read the records and slots. The record of a committed block is written a
+clock after its code operation, with its new Lblock formed from the
+registered record and trial slot, and ``hd_rate_slots_chk`` asserts that no
+operation reads that block in the clock of the write.
+
+Only the pass count of the lower slot is ever read, so two memories hold
+whole slots, for the upper and the trial roles, and a third holds the
+lower slot's pass count with a flag. A kept trial exchanges the roles of
+the two whole memories. A rejected bisection trial leaves its contribution
+in the trial memory as the new lower slot, and its pass count is read there
+until the block is marked again. That mark writes the count to the lower
+memory beside the new trial contribution. Every rejection toggles a flag,
+which is stored with each count, so a count written before the last
+rejection is known as old and the count in the trial memory is read
+instead. A bisection sweep marks every block, so no stored count is two
+rejections old. A decision therefore still writes no memory.
+``hd_rate_slots_chk`` compares the pass counts read for the three roles
+with a shadow of three whole slots written by role.
 
 A fill mark is written with the rest of the record word as read: by the
 preparation pass, by a move of fill step 1 as the block is marked, and for
@@ -588,19 +631,24 @@ record port has at most one writer a clock.
 
 Lengths and byte counts are stored in 15 bits, because a block's bytes
 never pass its code-byte area, at most 31,168 bytes (encoder specification,
-section 9). ``hd_rate_slots_chk`` and ``hd_rate_records_chk`` assert that
-no stored length loses a bit.
+section 9). The source forms the length of the open segment in the same
+15 bits, which keeps the path from the slot reads to the coder short.
+``hd_rate_slots_chk`` and ``hd_rate_records_chk`` assert that no stored
+length loses a bit.
 
 The commit sweep writes every fill record before the offer reads the first,
-so the fill records share one port. ``hd_rate_records_chk`` asserts that
-a read and a write never meet. The loader keeps each block's pass count in
-the same memory, at the block index, between the summaries and the pass
-entry requests, because no fill record is held while a tile loads.
+so the fill records share one port. The low 32 bits of two records share a
+word of a 2,048-word memory, so that it fills the PDK's 64-bit macro, and
+the upper 7 bits of each record are kept in a memory of their own.
+``hd_rate_records_chk`` asserts that a read and a write never meet.
 
 A pass entry is cached in 32 bits: the slope, the segment bit and 15 length
-bits. The hull bit is read back as a slope other than 0, which holds for
-every pass table (encoder specification, section 8.4). ``hd_rate_chk``
-asserts that every entry written to the cache has that form.
+bits. Two entries share a 64-bit word, and consecutive words lie in
+consecutive banks. The four entries of a read span at most three words and
+the two of a write at most two, so the words of one access always lie in
+different banks. The hull bit is read back as a slope other than 0, which
+holds for every pass table (encoder specification, section 8.4).
+``hd_rate_chk`` asserts that every entry written to the cache has that form.
 
 5. Build State
 ==============
@@ -645,10 +693,10 @@ The state of the parts of the stage in this build is listed below.
    * - Windows beyond the pass cache
      - Read one block at a time, so every block with a window waits for
        the read latency of port B. ``t2_stream_cost_s78`` (``make test
-       T=t2_stream_cost_s78``) takes 625,340 clocks in the stage on commit
-       d1a1969 against the bound of 387,565 of the encoder specification,
-       section 10.6, and took 657,969 on commit 7574a85, before the rest of
-       a dropped window overlapped the next request
+       T=t2``) takes 615,381 clocks in the stage on commit 5136c0c against
+       the bound of 387,565 of the encoder specification, section 10.6. It
+       took 625,340 on commit d1a1969, and 657,969 on commit 7574a85,
+       before the rest of a dropped window overlapped the next request
    * - Header terms of a contribution of several segments
      - Read again from its pass entries at each code operation, so such a
        contribution costs a clock for every four of its passes
@@ -670,9 +718,12 @@ The state of the parts of the stage in this build is listed below.
        coder's packer with 0.621 ns. Hold slack before placement is
        -0.878 ns
    * - Macro area
-     - 9.12 mm² against the 8 mm² budget (``make memories``). The coder's
-       node memories hold 2.91 mm² of it, the slots 3.17 mm² and the pass
-       cache 1.12 mm²
+     - 7.87 mm² in 62 macros against the 8 mm² budget (``make memories``
+       on commit 5136c0c). The coder's node memories hold 1.87 mm² of it,
+       the upper and trial slots 2.40 mm², the lower pass counts 0.36 mm²,
+       the block records 1.06 mm², the pass cache 1.06 mm², the fill
+       records 0.64 mm², the port B reader 0.39 mm² and the band table
+       0.10 mm²
    * - Logic size
      - 215,508 cells and 33,485 flops (``make synth U=rate`` on commit
        605fad6) against the budget of 90,000 cells and 15,000 flops, and
@@ -680,12 +731,12 @@ The state of the parts of the stage in this build is listed below.
        the header coder of the packet stage held 92,352 cells and 12,411
        flops of it, and ``hd_t2_geom`` 27,859 cells and 8,031 flops. The
        largest tables in flops of the rate stage's own modules have 16
-       entries (tile-part bytes, bin bytes, the tally's queue of packet
-       bodies), each below 1 kbit. The read-ahead of section 1.3 adds about
-       3,150 flops (three queued blocks with their slots and groups, the
-       block in hand and two pipeline stages), counted from the register
-       widths of commit c207dbe. Neither its size nor its timing has been
-       synthesized yet
+       entries (the bin bytes, in which the tile-parts are also formed, and
+       the tally's queue of packet bodies), each below 1 kbit. The
+       read-ahead of section 1.3 adds about 3,150 flops (three queued blocks
+       with their slots and groups, the block in hand and two pipeline
+       stages), counted from the register widths of commit c207dbe. Neither
+       its size nor its timing has been synthesized yet
    * - Clocks of the stage on a 1,024 x 1,024 tile of 16 x 16 blocks
      - Not measured in full. ``perf_big16`` (``make perf``, one component,
        9/7 with sixteen budgeted layers, 4,096 blocks) on commit 2f81536
@@ -777,9 +828,11 @@ Tests from ``t2_budget_fill_s18`` on also check the 97% rule where the
 encoder specification, section 10.1, requires it, and print the case of
 the table for a layer below it. The model checks each fill step 1 bound
 against an exact dry run of the same moves. Every test above passed
-against the model when the rate stage was built. ``t2_budget_layers16_s71`` is
-in the folder's regress list, because the model takes many CPU minutes on
-its sixteen layers.
+against the model when the rate stage was built. ``make test T=t2`` on
+commit 5136c0c passed every test of the folder's list but the two known
+failures ``t2_rate_sweep_bound_s76`` and ``t2_stream_cost_s78``.
+``t2_budget_layers16_s71`` is in the folder's regress list, because the
+model takes many CPU minutes on its sixteen layers, and was not run there.
 Streamed windows are run without budgets by ``t2_full_tile_s13`` and with a
 budget by ``t2_stream_budget_s77``. The testbench computes the clock bound
 of the encoder specification, section 10.6, from the job and the model's
@@ -789,8 +842,9 @@ that the real run of ``hd_t2`` produces the tile-part sizes of the final
 dry run. The checker also asserts the port handshakes, that fill records
 come before the allocation, that the search interval stays ordered, that
 thresholds never rise from one layer to the next, that the three slots
-always have three roles, and that a sweep starts only after the one before
-it. The cover point ``c_fill1_fallback`` counts fill step 1 rounds whose
+always have three roles, that a sweep starts only after the one before
+it, and that the tile-parts are formed in the bins only while no sweep
+runs. The cover point ``c_fill1_fallback`` counts fill step 1 rounds whose
 exact check failed, which a correct bound never gives.
 
 The bound checker ``hd_rate_perf_chk``, in its own checker file and
