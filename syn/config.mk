@@ -43,11 +43,6 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_NAMES),$(SRAM_REF)/lib/$(m)_fas
 # die at 30% utilization holds at the default spacing of two tracks, and the
 # router left 18,582 violations with its pins on adjacent tracks. Its die is
 # sized for its pins instead.
-# hd_cs takes 4,040 ports, and the pin placer gathered those of the job
-# descriptor on 450 um of one edge, where global routing overflowed Metal3
-# and Metal5. Its pins are kept three tracks apart, so they spread along
-# the whole perimeter.
-export PLACE_PINS_ARGS   = $(if $(filter cs,$(HD_UNIT)),-min_distance 3 -min_distance_in_tracks)
 export CORNERS           = slow fast
 export CORE_UTILIZATION  = $(if $(filter b_wr_arb,$(HD_UNIT)),10,30)
 export PLACE_DENSITY     = 0.60
