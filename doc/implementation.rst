@@ -603,15 +603,18 @@ Only ``hd_rate`` misses its budget.
 5.1 Flow
 --------
 
-``make pnr`` takes the units of at most 40,000 cells (``PNR_UNITS`` in the
-Makefile) through the stock OpenROAD flow of ``$FLOW_HOME`` on the
-``ihp-sg13g2`` platform, one unit at a time, and ``make pnr U=ingest`` takes
-one unit. Each run first synthesizes the unit with ``syn/synth.sh`` into
+``make pnr`` takes every unit (``PNR_UNITS`` in the Makefile) through the
+stock OpenROAD flow of ``$FLOW_HOME`` on the ``ihp-sg13g2`` platform, one
+unit at a time, and ``make pnr U=ingest`` takes one unit. The encoder is far
+past 40,000 cells, so it is laid out unit by unit, and each unit is laid out
+whole. The sixteen lanes share one netlist, so one lane layout stands for
+all of them. Each run first synthesizes the unit with ``syn/synth.sh`` into
 ``build/syn_default`` (``B=small`` selects the small build and
-``build/syn_small``), and the flow starts from that netlist (``netlist.v`` of
-the unit, with its sub-units as modules and its ports split into bits),
-because the unit ports are SystemVerilog interfaces that the flow cannot
-take as a top level. The flow's results are in ``build/pnr/default``.
+``build/syn_small``), leaving the size and budget checks to ``make synth``,
+and the flow starts from that netlist (``netlist.v`` of the unit, with its
+ports split into bits), because the unit ports are SystemVerilog interfaces
+that the flow cannot take as a top level. The flow's results are in
+``build/pnr/default``.
 
 Every unit uses the one configuration of ``syn/config.mk``, the power grid
 of ``syn/pdn.tcl`` and the constraints of section 3.4, which give every port
@@ -642,7 +645,7 @@ below.
    * - Repair after global routing
      - none (``SKIP_INCREMENTAL_REPAIR``)
    * - Threads
-     - 2 (``NUM_CORES``)
+     - every core of the machine (``NUM_CORES``, from ``nproc``)
 
 Abc leaves the reset and other high-fanout nets unbuffered, and the flow
 buffers them only at placement. A timing repair at the floorplan would see
@@ -658,10 +661,8 @@ OpenROAD (``GRT-0183``, heap underflow in 3D maze routing), so that repair
 is skipped, and the timing after the clock tree repair is checked again
 from the extracted parasitics of the routed design. The write arbiter of
 port B has 3,511 ports, more than the perimeter of a die at 30% utilization
-holds at the default spacing of two tracks. With its pins on adjacent
-tracks the router left 18,582 violations after its first pass, so its die
-is sized for its pins instead, which did not lower the count
-(section 5.4).
+holds at the default spacing of two tracks, so its die is sized for its
+pins instead.
 
 The macros bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` out on Metal4. The
 power grid joins them to the core nets and reaches them with Metal5 stripes
@@ -670,83 +671,74 @@ across every macro, which connect to the TopMetal1 stripes of the core grid.
 5.2 Unit sizes
 --------------
 
-The size of every unit in the default and the small build (``PARAMS_small``:
-four coders, 16 x 16 code blocks, one level) is listed below, from
-``make synth`` on commit f8ab09b and from the synthesis of the small build
-by ``make gate`` on the same RTL.
+The size of every unit, its port count after the ports are split into bits,
+and the state of its layout are listed below. Cells are from the netlists
+that the layout runs synthesized from the RTL of commit 5e6435d (the lane
+before its reduction, ``hd_rate`` and ``hd_t2`` before their memory and
+logic changes), except the AXI write arbiters, which were synthesized on
+commit 4c949ee. Section 5.4 gives the results.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells, default build
-     - Cells, small build
-     - Layout
+     - Cells
+     - Ports
+     - Layout in this revision's runs
    * - ``hd_ctrl``
-     - 83,483
-     - 83,373
-     - not run, past 40,000 cells
+     - 82,849
+     - 22,235
+     - stopped at the floorplan, not laid out
    * - ``hd_ingest``
-     - 25,638
-     - 25,708
-     - default build, not routed
+     - 28,405
+     - 3,370
+     - in detailed routing at the end of the run
    * - ``hd_dwt``
-     - 69,751
-     - 69,666
-     - not run, past 40,000 cells
+     - 76,322, hierarchy kept
+     - 3,293
+     - in global routing at the end of the run
    * - ``hd_quant``
-     - 63,880
-     - 63,880
-     - not run, past 40,000 cells
+     - 65,342
+     - 3,500
+     - global routing failed with congestion
    * - ``hd_cbsched``
-     - 70,409
-     - 57,510
-     - not run, past 40,000 cells
+     - 66,977
+     - 9,672
+     - stopped in placement, not laid out
    * - ``hd_lane``
-     - 71,426
-     - 69,270
-     - not run, past 40,000 cells
+     - 61,045
+     - 589
+     - in detailed routing at the end of the run (lane before its reduction)
    * - ``hd_rate``
-     - 216,045
-     - 216,333
-     - not run, past 40,000 cells
+     - 176,243
+     - 4,232
+     - stopped at the floorplan, not laid out
    * - ``hd_t2``
-     - 186,427
-     - 186,771
-     - not run, past 40,000 cells
+     - 137,611
+     - 4,837
+     - stopped in placement, not laid out
    * - ``hd_cs``
-     - 40,833
-     - 40,688
-     - not run, past 40,000 cells
-   * - ``hd_axi_rd_arb`` (port A)
+     - 40,957
+     - 4,040
+     - global routing failed with congestion, twice
+   * - ``hd_axi_rd_arb`` (ports A and B)
      - 667
-     - 667
-     - default build
+     - 562
+     - routed, passes
    * - ``hd_axi_wr_arb`` (port A)
-     - 1,440
-     - 1,440
-     - default build
-   * - ``hd_axi_rd_arb`` (port B)
-     - 667
-     - 667
-     - default build
+     - 1,788
+     - 423
+     - routed, passes
    * - ``hd_axi_wr_arb`` (port B)
-     - 6,960
-     - 3,064
-     - default build, not routed
+     - 7,812
+     - 3,511
+     - routed, passes
 
-The small build changes the number of lanes, the code-block size and the
-levels, but the logic inside a unit hardly shrinks: the descriptor fields,
-the 1,024-wide line buffers and the 4,096-block tables do not depend on
-those parameters. No unit past 40,000 cells therefore comes under the limit
-at the small build's size. Among those units only ``hd_ctrl`` divides into
-sub-units of less than 40,000 cells (``u_check`` 30,070, ``u_regs`` 22,743,
-``u_queue`` 18,129 and ``u_seq`` 12,541). The logic of ``hd_quant`` outside
-its sub-units is 47,893 cells, ``hd_cs`` holds 22,653 cells beside its
-16,378-cell writer, and ``hd_dwt`` is one 63,388-cell lifting engine, so a
-layout of these units needs either a whole-unit run or a change of their
-hierarchy. The lane, ``hd_rate`` and ``hd_t2`` would need sub-unit runs
-too. None of these layouts was run.
+The units exchange whole job descriptors, so ``hd_ctrl`` and ``hd_cbsched``
+have far more ports than a die at 30% utilization holds on its perimeter at
+two tracks a pin (about 10,700 and 11,300 places). Their layouts need a die
+sized for the pins, as for the write arbiter of port B, or narrower unit
+ports, and neither was tried.
 
 5.3 Reports
 -----------
@@ -764,15 +756,17 @@ parse, an unrouted net, a router DRC violation and a negative slack.
 5.4 Results
 -----------
 
-The routed units are listed below, all from the RTL of commit f8ab09b and
-the configuration of the commit named in each row, by ``make pnr``. Slack
-is in nanoseconds from the extracted parasitics of the routed design.
+The routed units are listed below, each from ``make pnr U=<unit>`` (or the
+same flow run on that unit's netlist) with the configuration of this
+revision. The read arbiters were synthesized from commit 5e6435d and the
+write arbiters from commit 4c949ee, whose arbiter RTL is that of this
+revision. Slack is in nanoseconds from the extracted parasitics of the
+routed design.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Configuration
      - Nets
      - Unrouted
      - DRC
@@ -782,76 +776,88 @@ is in nanoseconds from the extracted parasitics of the routed design.
      - Hold fast
      - Die (mm²)
    * - ``hd_axi_rd_arb`` (port A)
-     - 6b9c756
-     - 1,846
+     - 1,766
      - 0
      - 0
-     - +5.604
-     - +0.211
-     - +7.726
-     - +0.180
+     - +5.642
+     - +0.116
+     - +7.741
+     - +0.090
      - 0.047
    * - ``hd_axi_wr_arb`` (port A)
-     - c9f65b2
-     - 3,205
+     - 3,887
      - 0
      - 0
-     - +6.921
-     - +0.135
-     - +8.288
-     - +0.097
-     - 0.130
+     - +8.103
+     - +0.163
+     - +8.723
+     - +0.094
+     - 0.157
    * - ``hd_axi_rd_arb`` (port B)
-     - 6b9c756
-     - 1,846
+     - 1,766
      - 0
      - 0
-     - +5.604
-     - +0.211
-     - +7.726
-     - +0.180
+     - +5.642
+     - +0.116
+     - +7.741
+     - +0.090
      - 0.047
+   * - ``hd_axi_wr_arb`` (port B)
+     - 18,340
+     - 0
+     - 0
+     - +3.411
+     - +0.149
+     - +7.850
+     - +0.068
+     - 1.207
 
 Every net of these units is routed, the router reports no DRC violation,
-and every setup and hold slack is positive at both corners. The read
-arbiters were laid out with the first configuration (hold repair margin
-0.2 ns, repair after global routing), which they met without the later
-changes of section 5.1. The write arbiter of port A was laid out with its
-pins on adjacent tracks, a setting that was later dropped.
+and every setup and hold slack is positive at both corners. Before the
+change of its RTL, the write arbiter of port B missed setup at the slow
+corner by 0.185 ns. Its worst path ran from the port's AWREADY through the
+round-robin search of seventeen clients to every client's AWREADY, across a
+die sized for 3,511 pins. The arbiter now drives each client's AWREADY from
+a register and passes taken addresses to the port through a three-entry
+queue, so no combinational path joins a port input to a client output. Its
+worst path is now from ``flush`` into a register.
 
-Each unit's attempts are listed below.
+The other units did not pass in this revision's runs, as listed below.
+Nine units were run side by side with the RTL work of the same session on
+one eight-core machine, so every step took two to three times its
+unloaded time.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Attempts
-   * - ``hd_axi_rd_arb`` (ports A and B)
-     - Routed at the first attempt.
-   * - ``hd_axi_wr_arb`` (port A)
-     - The first two attempts stopped in the hold repair after the clock
-       tree at the resizer's buffer limit (``RSZ-0060``), at -0.050 ns
-       with margins of 0.2 ns and 0.1 ns. The third, with the larger
-       allowance, was routed.
-   * - ``hd_axi_wr_arb`` (port B)
-     - The first attempt stopped at pin placement, with 3,511 pins for
-       2,786 positions (``PPL-0024``). In the second, with pins on adjacent
-       tracks, the clock tree and global routing completed (hold +0.101 ns
-       after 1,254 hold buffers), and the detailed router left 18,582
-       violations after its first pass, 8,640 of them Metal2 shorts and
-       6,584 Metal2 spacing, while Metal4 and Metal5 carried little wire.
-       It was stopped. The third, with the die at 10% utilization, had
-       12,607 violations at 90% of its first pass when it was stopped at
-       the end of the run. Not routed. A routing layer adjustment or a
-       lower placement density is the next step.
+     - Result
+   * - ``hd_cs``
+     - Global routing ended with congestion (``GRT-0116``). With the
+       default pin placement the overflow was 195, in Metal5 and Metal3
+       beside the pins of the job descriptor, which the pin placer had
+       gathered on 450 um of the east edge. With the pins kept three
+       tracks apart the overflow rose to 714, in a hot spot at the top
+       right corner, so that setting was dropped.
+   * - ``hd_quant``
+     - Global routing ended with congestion, an overflow of 3,586, mostly
+       in Metal4, over the macro that the macro placer put at the top left
+       corner. The placer aligned only 6 of the 368 pins of each macro of
+       the unit with the routing grid (``MPL-0002``).
    * - ``hd_ingest``
-     - In the first attempt placement, the clock tree and global routing
-       completed. Hold repair fixed 3,176 endpoints at macro data inputs
-       (down to -1.96 ns before repair) with 3,194 buffers, and global
-       routing had no overflow at 9.3% usage. The incremental global route
-       after the repair of the routed design then stopped inside OpenROAD
-       (``GRT-0183``). The second, with that repair skipped, was in its
-       clock tree step at the end of the run and was stopped. Not routed.
+     - Detailed routing was in its first pass, with about 28,700
+       violations, at the end of the session.
+   * - The lane
+     - Detailed routing of the lane before its reduction was in its first
+       pass, with about 25,800 violations, at the end of the session.
+   * - ``hd_dwt``
+     - In global routing at the end of the session.
+   * - ``hd_ctrl``, ``hd_cbsched``
+     - Stopped before pin placement, because their 22,235 and 9,672 ports
+       do not fit the perimeter of a die at 30% utilization (section 5.2).
+   * - ``hd_rate``, ``hd_t2``
+     - Stopped in the floorplan and in placement, to leave the machine to
+       the smaller units. They were not laid out.
 
 6. Gate-level runs
 ==================

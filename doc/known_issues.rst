@@ -155,11 +155,18 @@ yet.
   source takes them, and port B keeps only eight bursts of the rate stage
   open, so windows requested ahead must come in long bursts to cover a
   100-clock latency at one beat a clock.
-* Layouts of the units of more than 40,000 cells: ``hd_ctrl``, ``hd_dwt``,
-  ``hd_quant``, ``hd_cbsched``, ``hd_cs``, the lane, ``hd_rate`` and
-  ``hd_t2``. The small build brings none of them under the limit, and only
-  ``hd_ctrl`` divides into sub-units that are under it (Hoddesdon-J2K
-  Implementation, section 5.2).
+* Layouts of nine units. ``make pnr`` takes every unit, and it fails. Of
+  this revision's runs only the four AXI arbiters were routed clean.
+  Global routing of ``hd_cs`` (overflow 195, then 714 with spread pins) and
+  ``hd_quant`` (overflow 3,586 over a macro whose pins the macro placer
+  could not align with the routing grid) ended with congestion.
+  ``hd_ingest`` and the lane (before its reduction) were still in the first
+  pass of detailed routing with about 28,700 and 25,800 violations, and
+  ``hd_dwt`` in global routing, at the end of the session. ``hd_ctrl`` and
+  ``hd_cbsched`` have 22,235 and 9,672 ports, more than the perimeter of a
+  die at 30% utilization holds, and ``hd_rate`` and ``hd_t2`` were stopped
+  to leave the machine to the smaller units (Hoddesdon-J2K
+  Implementation, sections 5.2 and 5.4).
 * The top-level test on the gate-level netlist. ``make gate`` builds it
   with the AXI arbiters at gate level and the other units as word-level
   netlists, but both builds were stopped before their C++ had compiled, so
@@ -557,22 +564,6 @@ yet.
   the merged revision (commit bbe81e5), with the marking read-ahead,
   ``make synth U=rate`` gives 202,268 cells, 28,743 flops, +0.458 ns of
   setup slack and -1.010 ns of hold slack.
-* ``hd_rate`` holds 9.12 mm² of SRAM macros against its budget of 8 mm²
-  (``make memories`` on the merge of commits 2626174, c78dff6 and 9e0c2c2),
-  the best of two attempts (one-port banks, then 32-bit pass cache entries,
-  fill marks in the block record and no separate pass-count memory). The
-  header coder's node memories take 2.91 mm², the contribution slots 3.17
-  mm² and the block records 1.06 mm², and the slot and record banks use
-  1,024-word macros for timing, which costs 0.29 mm². Merging the coder's
-  levels 4 to 12 into one memory a bank would save about 0.34 mm² (section
-  2). The band table of ``hd_t2_geom`` adds 0.15 mm², so ``hd_rate`` holds
-  9.27 mm², ``hd_t2`` 4.65 mm² and the default build 42.92 mm² in 533
-  macros on commit d3fe06f (``make memories``). Before it, the default
-  build held 42.62 mm² in 527 macros within its 45 mm², a lane
-  1.45 mm² (four coefficient banks of 256 x 138 bits and two row memories
-  of 256 x 38), ``hd_t2`` 4.50 mm² and ``hd_dwt`` 3.70 mm², each within its
-  budget.
-
 4. Weaknesses Found
 ===================
 
