@@ -17,6 +17,7 @@ rtl/chk/hd_bpc_chk.sv
 rtl/chk/hd_bpc_pass_chk.sv
 rtl/chk/hd_mq_chk.sv
 rtl/chk/hd_mq_code_chk.sv
+rtl/chk/hd_mq_len_chk.sv
 rtl/chk/hd_rdhull_chk.sv
 rtl/chk/hd_lane_wr_chk.sv
 rtl/chk/hd_lane_chk.sv

@@ -20,7 +20,7 @@ cover: smtbmc yices
 [script]
 read_slang -D FORMAL --top hd_mq_formal \
   hd_pkg.sv hd_sym_if.sv hd_fifo.sv hd_mq_pkg.sv hd_mq_len.sv \
-  hd_mq_code.sv hd_mq.sv hd_mq_chk.sv hd_mq_code_chk.sv hd_mq_bind.sv \
+  hd_mq_code.sv hd_mq.sv hd_mq_chk.sv hd_mq_code_chk.sv hd_mq_len_chk.sv hd_mq_bind.sv \
   hd_mq_formal.sv
 prep -top hd_mq_formal
 
@@ -34,5 +34,6 @@ rtl/coding/hd_mq_code.sv
 rtl/coding/hd_mq.sv
 rtl/chk/hd_mq_chk.sv
 rtl/chk/hd_mq_code_chk.sv
+rtl/chk/hd_mq_len_chk.sv
 rtl/chk/hd_mq_bind.sv
 dv/formal/hd_mq_formal.sv

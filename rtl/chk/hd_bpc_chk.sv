@@ -112,4 +112,26 @@ module hd_bpc_chk
   a_summary_one_port :
   assert property (!(sum_rd_en && sum_wr_en));
 
+  // ---------------------------------------------------------------------------
+  // Distortion tables
+  // ---------------------------------------------------------------------------
+
+  // The column sums of the pass engines take TS as linear in its index and TR
+  // as linear in the distance of its index from the middle.
+  localparam int unsigned MIDDLE = hd_dist_tables_pkg::DIST_INDEX / 2;
+
+  initial begin
+    for (int i = 0; i < hd_dist_tables_pkg::DIST_INDEX; i++) begin
+      a_ts_linear :
+      assert (int'(hd_dist_tables_pkg::TS[i]) == int'(hd_dist_tables_pkg::TS[0]) +
+              i * (int'(hd_dist_tables_pkg::TS[1]) - int'(hd_dist_tables_pkg::TS[0])));
+    end
+    for (int j = 0; j < MIDDLE; j++) begin
+      a_tr_linear :
+      assert (int'(hd_dist_tables_pkg::TR[MIDDLE+j]) == int'(hd_dist_tables_pkg::TR[MIDDLE]) +
+              j * (int'(hd_dist_tables_pkg::TR[MIDDLE+1]) - int'(hd_dist_tables_pkg::TR[MIDDLE])) &&
+              hd_dist_tables_pkg::TR[MIDDLE-1-j] == hd_dist_tables_pkg::TR[MIDDLE+j]);
+    end
+  end
+
 endmodule

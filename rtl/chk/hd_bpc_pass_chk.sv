@@ -77,7 +77,9 @@ module hd_bpc_pass_chk
 
   if (KIND == PASS_SIG) begin : g_behind_own
     a_read_behind_own :
-    assert property (read_go && read_stripe != '0 |-> ahead(progress, read_stripe - 8'd1, read_end));
+    assert property (read_go && read_stripe != '0 |-> ahead(
+        progress, read_stripe - 8'd1, read_end
+    ));
   end
 
   // ---------------------------------------------------------------------------
@@ -86,6 +88,10 @@ module hd_bpc_pass_chk
 
   a_push_hold :
   assert property (push_valid && !push_ready |=> push_valid && $stable(push_sym));
+
+  // a queue entry keeps every field of the symbol
+  a_push_packed :
+  assert property (push_valid |-> queue_unpack(queue_pack(push_sym)) == push_sym);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

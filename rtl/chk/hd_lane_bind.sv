@@ -31,6 +31,10 @@ bind hd_lane_wr hd_lane_wr_chk #(
     .mark_push  (mark_push),
     .mark_room  (mark_ready),
     .start      (start),
+    .code_addr  (code_addr),
+    .table_addr (table_addr),
+    .table_take (table_valid && table_ready),
+    .table_strb (table_data.strb),
     .block_room (addr_in_ready),
     .queued     (bursts_queued),
     .retired    (bursts_retired)

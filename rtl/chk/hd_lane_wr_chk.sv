@@ -33,6 +33,10 @@ module hd_lane_wr_chk
     input logic                  mark_push,
     input logic                  mark_room,
     input logic                  start,
+    input logic [    ADDR_W-1:0] code_addr,
+    input logic [    ADDR_W-1:0] table_addr,
+    input logic                  table_take,
+    input logic [AXI_STRB_W-1:0] table_strb,
     input logic                  block_room,
     input logic [           5:0] queued,
     input logic [           5:0] retired
@@ -79,6 +83,11 @@ module hd_lane_wr_chk
   assert property (disable iff (!rst_n || flush) burst_push |-> burst_room);
   a_block_room :
   assert property (start |-> block_room);
+  // the writer keeps beat addresses and one run of strobes a beat
+  a_block_aligned :
+  assert property (start |-> code_addr[3:0] == 4'h0 && table_addr[3:0] == 4'h0);
+  a_table_strobes :
+  assert property (table_take |-> table_strb[0] && (table_strb & (table_strb + 1'b1)) == '0);
   a_mark_room :
   assert property (mark_push |-> mark_room);
   a_done_marked :

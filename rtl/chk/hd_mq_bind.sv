@@ -41,3 +41,33 @@ bind hd_mq_code hd_mq_code_chk u_hd_mq_code_chk (
     .fifo_in_valid(fifo_in_valid),
     .fifo_in_ready(fifo_in_ready)
 );
+
+bind hd_mq_len hd_mq_len_chk #(
+    .DEPTH(DEPTH)
+) u_hd_mq_len_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .append      (append),
+    .tail        (tail),
+    .head        (head),
+    .push        (push),
+    .push_kind   (push_kind),
+    .push_count  (push_count),
+    .byte_valid  (byte_valid),
+    .byte_data   (byte_data),
+    .byte_index  (byte_index),
+    .byte_back   (byte_back),
+    .byte_match  (byte_match),
+    .stop_valid  (stop_valid),
+    .close_count (close_count),
+    .close_rule  (close_rule),
+    .entry_valid (entry_valid),
+    .entry_closed(entry_closed),
+    .entry_seen  (entry_seen),
+    .entry_count (entry_count),
+    .head_kind   (entry_kind[head]),
+    .head_dropped(head_dropped),
+    .pop         (pop),
+    .head_rule   (head_rule)
+);

@@ -39,7 +39,7 @@ module hd_bpc
   localparam int unsigned STRIPES_MAX = 1 << (CB_MAX_LOG2 - 2);
   localparam int unsigned STRIPE_IDX_W = CB_MAX_LOG2 - 2;
   localparam int unsigned PASSES = 3;
-  localparam int unsigned SYM_W = $bits(hd_sym_t);
+  localparam int unsigned QUEUED_W = $bits(hd_bpc_queued_t);
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
@@ -304,17 +304,19 @@ module hd_bpc
   // Summary scan
   // ---------------------------------------------------------------------------
 
-  logic [     7:0]                 scan_stripe;
-  logic [     7:0]                 scan_group;
-  logic                            scan_take;
-  logic [     7:0]                 scan_stripe_q;
-  logic [     7:0]                 scan_group_q;
-  logic [     3:0][    BANK_W-1:0] scan_bank;
-  logic [     3:0][    BANK_W-1:0] scan_bank_q;
-  logic [     3:0][   ENTRY_W-1:0] scan_entry;
-  logic [     3:0][AXI_DATA_W-1:0] scan_rows;
-  logic                            save_take;
-  logic [NB_W-1:0]                 save_max;
+  logic [           7:0]              scan_stripe;
+  logic [           7:0]              scan_group;
+  logic                               scan_take;
+  logic [           7:0]              scan_stripe_q;
+  logic [           7:0]              scan_group_q;
+  logic [           3:0][ BANK_W-1:0] scan_bank;
+  logic [           3:0][ BANK_W-1:0] scan_bank_q;
+  logic [           3:0][ENTRY_W-1:0] scan_entry;
+  logic [           3:0][        1:0] scan_row;
+  logic [AXI_DATA_W-1:0]              scan_first;
+  logic [AXI_DATA_W-1:0]              scan_last;
+  logic                               save_take;
+  logic [      NB_W-1:0]              save_max;
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
@@ -322,8 +324,21 @@ module hd_bpc
       beat          = (10'({scan_stripe, 2'b00} + 10'(i)) << row_shift) | 10'(scan_group);
       scan_bank[i]  = bank_of(beat);
       scan_entry[i] = ENTRY_W'(beat >> BANK_W);
-      scan_rows[i]  = coef_rdata[scan_bank_q[i]];
     end
+  end
+
+  // The four rows of a stripe are in four different banks.
+  always_comb begin
+    scan_row = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < 4; i++) begin
+        if (scan_bank_q[i] == BANK_W'(b)) begin
+          scan_row[b] = 2'(i);
+        end
+      end
+    end
+    scan_first = coef_rdata[scan_bank_q[0]];
+    scan_last  = coef_rdata[scan_bank_q[3]];
   end
 
   hd_bpc_summary #(
@@ -331,7 +346,8 @@ module hd_bpc
       .SUMMARY_AW (SUMMARY_AW)
   ) u_summary_scan (
       .clk        (clk),
-      .scan_rows  (scan_rows),
+      .bank_rows  (coef_rdata),
+      .bank_row   (scan_row),
       .scan_stripe(scan_stripe_q),
       .scan_group (scan_group_q),
       .save_take  (save_take),
@@ -413,8 +429,8 @@ module hd_bpc
   always_ff @(posedge clk) begin
     if (scan_take) begin
       for (int j = 0; j < 4; j++) begin
-        rows_scan[0][EDGE_SAMPLE_W*j+:EDGE_SAMPLE_W] <= edge_sample(scan_rows[3][32*j+:32]);
-        rows_scan[1][EDGE_SAMPLE_W*j+:EDGE_SAMPLE_W] <= edge_sample(scan_rows[0][32*j+:32]);
+        rows_scan[0][EDGE_SAMPLE_W*j+:EDGE_SAMPLE_W] <= edge_sample(scan_last[32*j+:32]);
+        rows_scan[1][EDGE_SAMPLE_W*j+:EDGE_SAMPLE_W] <= edge_sample(scan_first[32*j+:32]);
       end
       rows_scan_addr <= ENTRY_W'({STRIPE_IDX_W'(scan_stripe_q), STRIPE_IDX_W'(scan_group_q)});
     end
@@ -449,18 +465,19 @@ module hd_bpc
   // Symbol queues and drain
   // ---------------------------------------------------------------------------
 
-  logic    [PASSES-1:0]                  queue_valid;
-  logic    [PASSES-1:0]                  queue_ready;
-  logic    [PASSES-1:0]                  bypass;
-  hd_sym_t [PASSES-1:0]                  queue_sym;
+  logic           [PASSES-1:0]                  queue_valid;
+  logic           [PASSES-1:0]                  queue_ready;
+  logic           [PASSES-1:0]                  bypass;
+  hd_sym_t        [PASSES-1:0]                  queue_sym;
+  hd_bpc_queued_t [PASSES-1:0]                  queue_out;
   // Queue levels are not needed, because in_ready already flags a full queue.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [PASSES-1:0][QUEUE_CNT_W-1:0] queue_count;
+  logic           [PASSES-1:0][QUEUE_CNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar e = 0; e < PASSES; e++) begin : g_queue
     hd_fifo #(
-        .WIDTH(SYM_W),
+        .WIDTH(QUEUED_W),
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk      (clk),
@@ -468,12 +485,14 @@ module hd_bpc
         .flush    (flush),
         .in_valid (push_valid[e] && !bypass[e]),
         .in_ready (push_ready[e]),
-        .in_data  (push_sym[e]),
+        .in_data  (queue_pack(push_sym[e])),
         .out_valid(queue_valid[e]),
         .out_ready(queue_ready[e]),
-        .out_data (queue_sym[e]),
+        .out_data (queue_out[e]),
         .count    (queue_count[e])
     );
+
+    assign queue_sym[e] = queue_unpack(queue_out[e]);
   end
 
   select_e               drain_sel;

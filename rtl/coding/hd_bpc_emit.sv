@@ -104,23 +104,44 @@ module hd_bpc_emit
   // ---------------------------------------------------------------------------
 
   // Table look-up one clock after the column, to keep it off the context path.
+  // TS grows by one step an index, and TR by one step an index away from its
+  // middle, so a column adds its folded indices once and scales the sum.
   // Four table values of at most 16 bits each fit the column sum.
   localparam int unsigned COLUMN_SUM_W = 18;
+  localparam int unsigned INDEX_SUM_W = 7;
+  localparam int signed TS_BASE = hd_dist_tables_pkg::TS[0];
+  localparam int signed TS_STEP = hd_dist_tables_pkg::TS[1] - hd_dist_tables_pkg::TS[0];
+  localparam int unsigned MIDDLE = hd_dist_tables_pkg::DIST_INDEX / 2;
+  localparam int signed TR_BASE = hd_dist_tables_pkg::TR[MIDDLE];
+  localparam int signed TR_STEP = hd_dist_tables_pkg::TR[MIDDLE+1] - hd_dist_tables_pkg::TR[MIDDLE];
 
   logic        [             3:0]      adds_q;
   logic        [             3:0][5:0] index_q;
+  logic        [             2:0]      add_count;
+  logic        [ INDEX_SUM_W-1:0]      index_sum;
   logic signed [COLUMN_SUM_W-1:0]      column_sum;
 
   always_comb begin
-    column_sum = '0;
+    add_count = '0;
+    index_sum = '0;
     for (int i = 0; i < 4; i++) begin
+      logic [3:0] distance;
+      distance = index_q[i][5] ? index_q[i][4:1] : ~index_q[i][4:1];
       if (adds_q[i]) begin
+        add_count = add_count + 1'b1;
         if (KIND == PASS_REF) begin
-          column_sum = column_sum + COLUMN_SUM_W'(hd_dist_tables_pkg::TR[index_q[i][5:1]]);
+          index_sum = index_sum + INDEX_SUM_W'(distance);
         end else begin
-          column_sum = column_sum + COLUMN_SUM_W'(hd_dist_tables_pkg::TS[index_q[i][4:0]]);
+          index_sum = index_sum + INDEX_SUM_W'(index_q[i][4:0]);
         end
       end
+    end
+    if (KIND == PASS_REF) begin
+      column_sum = COLUMN_SUM_W'(TR_BASE) * COLUMN_SUM_W'(add_count) +
+          COLUMN_SUM_W'(TR_STEP) * COLUMN_SUM_W'(index_sum);
+    end else begin
+      column_sum = COLUMN_SUM_W'(TS_BASE) * COLUMN_SUM_W'(add_count) +
+          COLUMN_SUM_W'(TS_STEP) * COLUMN_SUM_W'(index_sum);
     end
   end
 

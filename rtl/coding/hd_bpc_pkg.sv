@@ -23,7 +23,7 @@ package hd_bpc_pkg;
   localparam logic [READ_BANK_W-1:0] FIRST_ROWS = READ_BANK_W'(BANKS + 1);
   localparam int unsigned ETA_WRITES = 6;
   localparam int unsigned WIN_ROWS = 6;
-  localparam int unsigned WIN_COLS = 12;
+  localparam int unsigned WIN_COLS = 9;
   localparam int unsigned ETA_TAG_W = PLANE_W;
   localparam logic [ETA_TAG_W-1:0] ETA_TAG_NONE = '1;
   localparam int unsigned ETA_W = 4 + ETA_TAG_W;
@@ -94,9 +94,36 @@ package hd_bpc_pkg;
     logic [7:0]         column;
   } hd_bpc_progress_t;
 
+  // A symbol queue entry keeps only the fields its operation uses: context
+  // and decision, the decision alone of a raw symbol, or the pass-end flags.
+  typedef struct packed {
+    hd_sym_op_e    op;
+    logic [CX_W:0] payload;
+  } hd_bpc_queued_t;
+
   // ---------------------------------------------------------------------------
   // Functions
   // ---------------------------------------------------------------------------
+
+  function automatic hd_bpc_queued_t queue_pack(input hd_sym_t sym);
+    hd_bpc_queued_t entry;
+    entry.op = sym.op;
+    entry.payload = (sym.op == SYM_PASS_END) ? (CX_W + 1)'({sym.term, sym.reset, sym.raw_next}) :
+        {sym.cx, sym.d};
+    return entry;
+  endfunction
+
+  function automatic hd_sym_t queue_unpack(input hd_bpc_queued_t entry);
+    hd_sym_t sym;
+    sym    = '0;
+    sym.op = entry.op;
+    if (entry.op == SYM_PASS_END) begin
+      {sym.term, sym.reset, sym.raw_next} = entry.payload[2:0];
+    end else begin
+      {sym.cx, sym.d} = entry.payload;
+    end
+    return sym;
+  endfunction
 
   // Bank of a beat address. The row stride (1 to 16 beats) is unknown during
   // the fill, so the bank is (a[5:4] + a[3:2] - a[1:0]) mod 4, which for

@@ -14,8 +14,10 @@ module hd_bpc_summary
 ) (
     input logic clk,
 
-    // four rows of one scanned group, read a clock before
-    input logic [3:0][AXI_DATA_W-1:0] scan_rows,
+    // four rows of one scanned group as the banks return them, read a clock
+    // before, and the row of the stripe each bank holds
+    input logic [3:0][AXI_DATA_W-1:0] bank_rows,
+    input logic [3:0][           1:0] bank_row,
     input logic [7:0]                 scan_stripe,
     input logic [7:0]                 scan_group,
     input logic                       save_take,
@@ -39,7 +41,8 @@ module hd_bpc_summary
   // Counts are merged as thermometer codes, an OR for the largest and an AND
   // for the smallest, to avoid a chain of sixteen comparators. ROI samples
   // are merged apart and shifted once, which gives the same codes because a
-  // shift distributes over both.
+  // shift distributes over both. The merge does not depend on the order of
+  // the rows, so the rows are taken in bank order.
   localparam int unsigned COUNT_MAX = (1 << NB_W) - 1;
 
   logic [    MAG_W-1:0] bg_any;
@@ -65,11 +68,11 @@ module hd_bpc_summary
         logic [COEF_W-1:0] word;
         logic [ MAG_W-1:0] levels;
         logic              in_block;
-        word = scan_rows[i][32*j+:32];
+        word = bank_rows[i][32*j+:32];
         for (int t = 0; t < MAG_W; t++) begin
           levels[t] = |(word[MAG_W-1:0] >> t);
         end
-        in_block = (10'({scan_stripe, 2'b00}) + 10'(i) < 10'(height)) &&
+        in_block = (10'({scan_stripe, 2'b00}) + 10'(bank_row[i]) < 10'(height)) &&
             (10'({scan_group, 2'b00}) + 10'(j) < 10'(width));
         if (in_block && word[COEF_ROI_BIT]) begin
           roi_any  = roi_any | levels;

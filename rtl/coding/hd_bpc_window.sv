@@ -50,6 +50,7 @@ module hd_bpc_window
     output logic           [         3:0]      need_right
 );
 
+  localparam int unsigned SLOT_L = 0;
   localparam int unsigned SLOT_C = 1;
   localparam int unsigned SLOT_R = 2;
 
@@ -119,23 +120,33 @@ module hd_bpc_window
   // Window register
   // ---------------------------------------------------------------------------
 
+  // Only the last column of the left group is ever a neighbour, so the
+  // window keeps that column and the centre and right groups: column 0 is
+  // the left column, 1 to 4 the centre group and 5 to 8 the right group.
+  localparam int unsigned COL_HERE = 1;
+  localparam int unsigned COL_RIGHT = 5;
+
   // The moves are applied in this order, so a later one overrides an earlier
   // one on the same sample in the same clock.
   always_ff @(posedge clk) begin
     if (rst_n && !flush) begin
-      for (int x = 0; x < 3; x++) begin
-        for (int r = 0; r < WIN_ROWS; r++) begin
-          if (load_inflight[x][r]) begin
-            for (int j = 0; j < 4; j++) begin
-              window[4*x+j][r] <= landed[x][r][j];
-            end
+      for (int r = 0; r < WIN_ROWS; r++) begin
+        if (load_inflight[SLOT_L][r]) begin
+          window[0][r] <= landed[SLOT_L][r][3];
+        end
+        for (int j = 0; j < 4; j++) begin
+          if (load_inflight[SLOT_C][r]) begin
+            window[COL_HERE+j][r] <= landed[SLOT_C][r][j];
+          end
+          if (load_inflight[SLOT_R][r]) begin
+            window[COL_RIGHT+j][r] <= landed[SLOT_R][r][j];
           end
         end
       end
       for (int r = 0; r < WIN_ROWS; r++) begin
         if (preload_inflight[r]) begin
           for (int j = 0; j < 4; j++) begin
-            window[8+j][r] <= landed_next[r][j];
+            window[COL_RIGHT+j][r] <= landed_next[r][j];
           end
         end
       end
@@ -147,24 +158,30 @@ module hd_bpc_window
 
       // step on by one group
       if (step_now) begin
-        window[3:0]  <= window[7:4];
-        window[7:4]  <= window[11:8];
-        window[11:8] <= '0;
+        window[0]   <= window[COL_HERE+3];
+        window[4:1] <= window[8:5];
+        window[8:5] <= '0;
       end
 
-      // visited flags of the coded column
+      // Visited flags of the coded column, numbered as in a window of three
+      // whole groups. A flag of a left-group column other than the last is
+      // never read again, so it is not kept.
       if (eta_write) begin
-        for (int i = 0; i < 4; i++) begin
-          window[eta_column][i+1].eta <= column_eta[i];
+        for (int c = 0; c < WIN_COLS; c++) begin
+          if (eta_column == 4'(c + 3)) begin
+            for (int i = 0; i < 4; i++) begin
+              window[c][i+1].eta <= column_eta[i];
+            end
+          end
         end
       end
 
       // a later group, from the right slot when it was read ahead
       if (enter_far) begin
         if (right_ahead) begin
-          window[3:0]  <= '0;
-          window[7:4]  <= window[11:8];
-          window[11:8] <= '0;
+          window[0]   <= '0;
+          window[4:1] <= window[8:5];
+          window[8:5] <= '0;
         end else begin
           window <= '0;
         end
@@ -175,7 +192,7 @@ module hd_bpc_window
         for (int r = 0; r < WIN_ROWS; r++) begin
           if (load_inflight[SLOT_R][r]) begin
             for (int j = 0; j < 4; j++) begin
-              window[4+j][r] <= landed[SLOT_R][r][j];
+              window[COL_HERE+j][r] <= landed[SLOT_R][r][j];
             end
           end
         end
@@ -183,9 +200,9 @@ module hd_bpc_window
 
       // next stripe from the preloaded group
       if (preload_step) begin
-        window[3:0]  <= '0;
-        window[7:4]  <= window[11:8];
-        window[11:8] <= '0;
+        window[0]   <= '0;
+        window[4:1] <= window[8:5];
+        window[8:5] <= '0;
       end
     end
   end
@@ -194,18 +211,27 @@ module hd_bpc_window
   // Window outputs
   // ---------------------------------------------------------------------------
 
+  // Each output picks from four columns by the two-bit column, so no index
+  // arithmetic reaches the multiplexers.
+  hd_bpc_sample_t [3:0][WIN_ROWS-1:0] left_set;
+  hd_bpc_sample_t [3:0][WIN_ROWS-1:0] here_set;
+  hd_bpc_sample_t [3:0][WIN_ROWS-1:0] right_set;
+
   always_comb begin
+    left_set  = window[3:0];
+    here_set  = window[4:1];
+    right_set = window[5:2];
     for (int r = 0; r < WIN_ROWS; r++) begin
-      left_col[r]  = window[3+column_pick][r];
-      here_col[r]  = window[4+column_pick][r];
-      right_col[r] = window[5+column_pick][r];
+      left_col[r]  = left_set[column_pick][r];
+      here_col[r]  = here_set[column_pick][r];
+      right_col[r] = right_set[column_pick][r];
       if (last_group && column_pick == 2'd3) begin
         right_col[r] = '0;
       end
     end
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 4; j++) begin
-        window_eta[i][j] = window[4+j][i+1].eta;
+        window_eta[i][j] = window[COL_HERE+j][i+1].eta;
       end
     end
   end
@@ -229,12 +255,12 @@ module hd_bpc_window
     need_right   = '0;
     for (int j = 0; j < 4; j++) begin
       for (int i = 1; i < 5; i++) begin
-        need_here[j] |= sample_needed(window[4+j][i]);
+        need_here[j] |= sample_needed(window[COL_HERE+j][i]);
         landing_need[j] |= sample_needed(
-            load_inflight[SLOT_C][i] ? landed[SLOT_C][i][j] : window[4+j][i]
+            load_inflight[SLOT_C][i] ? landed[SLOT_C][i][j] : window[COL_HERE+j][i]
         );
         need_right[j] |= sample_needed(
-            load_inflight[SLOT_R][i] ? landed[SLOT_R][i][j] : window[8+j][i]
+            load_inflight[SLOT_R][i] ? landed[SLOT_R][i][j] : window[COL_RIGHT+j][i]
         );
       end
     end

@@ -64,9 +64,7 @@ module hd_lane
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [      BLOCK_W-1:0] blk_index;
   logic signed    [       LOGW_W-1:0] blk_log_weight;
-  logic           [       ADDR_W-1:0] blk_code_addr;
   logic           [             23:0] blk_code_area;
-  logic           [       ADDR_W-1:0] blk_table_addr;
   logic                               blk_pterm;
   logic                               bpc_start_ready;
 
@@ -118,9 +116,7 @@ module hd_lane
     if (start_take) begin
       blk_index      <= ctl.blk.index;
       blk_log_weight <= ctl.blk.log_weight;
-      blk_code_addr  <= ctl.blk.code_addr;
       blk_code_area  <= ctl.blk.code_area;
-      blk_table_addr <= ctl.blk.table_addr;
       blk_pterm      <= ctl.blk.style[STYLE_PTERM];
     end
   end
@@ -251,9 +247,9 @@ module hd_lane
       .rst_n      (rst_n),
       .flush      (flush),
       .ready      (writer_ready),
-      .start      (block_start),
-      .code_addr  (blk_code_addr),
-      .table_addr (blk_table_addr),
+      .start      (start_take),
+      .code_addr  (ctl.blk.code_addr),
+      .table_addr (ctl.blk.table_addr),
       .code_valid (code_valid),
       .code_ready (code_ready),
       .code_data  (code_data),

@@ -40,6 +40,9 @@ module hd_lane_wr
   localparam int unsigned BURST_W = $clog2(AXI_LEN_MAX);
   localparam int unsigned OUT_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned BEAT_COUNT_W = $clog2(BUFFER_BEATS + 1);
+  localparam int unsigned BEAT_PTR_W = $clog2(BUFFER_BEATS);
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - LANE_BITS;
+  localparam int unsigned BEAT_W = AXI_DATA_W + 2 * LANE_BITS;
   localparam int unsigned BLOCK_COUNT_W = $clog2(BLOCKS + 1);
   localparam int unsigned TALLY_W = 6;
 
@@ -49,15 +52,19 @@ module hd_lane_wr
     PHASE_TABLE
   } phase_e;
 
+  // Both areas of a block start on a beat, so only beat addresses are kept.
   typedef struct packed {
-    logic [ADDR_W-1:0] code;
-    logic [ADDR_W-1:0] table_start;
+    logic [BEAT_ADDR_W-1:0] code;
+    logic [BEAT_ADDR_W-1:0] table_start;
   } block_addr_t;
 
+  // The strobes of a beat are one run of byte lanes
   typedef struct packed {
-    logic [AXI_STRB_W-1:0] strb;
-    logic [AXI_DATA_W-1:0] data;
-  } beat_t;
+    logic [LANE_BITS-1:0] first;
+    logic [LANE_BITS-1:0] last;
+  } span_t;
+
+  typedef logic [AXI_DATA_W-1:0] beat_data_t;
 
   typedef struct packed {
     logic [ADDR_W-1:0]  addr;
@@ -92,8 +99,8 @@ module hd_lane_wr
   logic        [BLOCK_COUNT_W-1:0] mark_count;
 
   // beat assembly
-  logic        [   AXI_DATA_W-1:0] asm_data;
-  logic        [   AXI_STRB_W-1:0] asm_strb;
+  logic                            asm_open;
+  logic        [    LANE_BITS-1:0] asm_first;
   logic        [    LANE_BITS-1:0] asm_lane;
   logic                            code_take;
   logic                            code_byte;
@@ -101,7 +108,7 @@ module hd_lane_wr
 
   // beat and burst bookkeeping
   logic                            beat_push;
-  beat_t                           beat_in;
+  span_t                           beat_span_in;
   logic        [       ADDR_W-1:0] beat_addr;
   logic                            burst_close;
   logic                            burst_open;
@@ -111,10 +118,11 @@ module hd_lane_wr
   logic                            beat_ready;
   logic                            beat_out_valid;
   logic                            beat_out_ready;
-  beat_t                           beat_out;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // occupancy outputs of the shared FIFOs are not needed here
+  logic        [   BEAT_PTR_W-1:0] beat_head;
+  logic        [   BEAT_PTR_W-1:0] beat_tail;
   logic        [ BEAT_COUNT_W-1:0] beat_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // occupancy output of the shared FIFO is not needed here
   logic        [              1:0] aw_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            aw_push;
@@ -123,6 +131,10 @@ module hd_lane_wr
   logic                            aw_valid;
   burst_t                          aw_head;
   logic                            space;
+
+  // beat buffer
+  beat_data_t  [ BUFFER_BEATS-1:0] beat_data;
+  span_t       [ BUFFER_BEATS-1:0] beat_span;
 
   // write data and responses
   logic                            len_push;
@@ -179,13 +191,13 @@ module hd_lane_wr
 
   always_ff @(posedge clk) begin
     if (phase == PHASE_IDLE && addr_valid) begin
-      cursor <= addr_head.code;
+      cursor <= {addr_head.code, LANE_BITS'(0)};
     end else if (code_byte) begin
       cursor <= cursor + 1'b1;
     end else if (code_take && code_data.kind == CODE_SEEK) begin
-      cursor <= addr_head.code + ADDR_W'(code_data.value);
+      cursor <= {addr_head.code, LANE_BITS'(0)} + ADDR_W'(code_data.value);
     end else if (code_take && code_data.kind == CODE_END) begin
-      cursor <= addr_head.table_start;
+      cursor <= {addr_head.table_start, LANE_BITS'(0)};
     end else if (table_valid && table_ready) begin
       cursor <= cursor + ADDR_W'(BEAT_BYTES);
     end
@@ -203,8 +215,8 @@ module hd_lane_wr
   // within a block.
   assign ready = ((BLOCK_COUNT_W + 1)'(addr_count) + (BLOCK_COUNT_W + 1)'(mark_count) <
       (BLOCK_COUNT_W + 1)'(BLOCKS)) && !dropping;
-  assign addr_in.code = code_addr;
-  assign addr_in.table_start = table_addr;
+  assign addr_in.code = code_addr[ADDR_W-1:LANE_BITS];
+  assign addr_in.table_start = table_addr[ADDR_W-1:LANE_BITS];
   assign addr_pop = table_end;
   assign mark_push = table_end;
   assign burst_dropped = dropping && aw_valid && !aw_hold;
@@ -257,38 +269,45 @@ module hd_lane_wr
   // Beat assembly
   // ---------------------------------------------------------------------------
 
+  // Code bytes are written straight into the free beat at the tail of the
+  // buffer, which a push then hands to the write channel. An open beat
+  // remembers only the lane of its first byte.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      asm_strb <= '0;
+      asm_open <= 1'b0;
     end else if (code_byte) begin
-      asm_strb <= (asm_lane == LANE_BITS'(BEAT_BYTES - 1)) ? '0 : asm_strb | (AXI_STRB_W'(1) << asm_lane);
+      asm_open <= (asm_lane != LANE_BITS'(BEAT_BYTES - 1));
     end else if (code_break) begin
-      asm_strb <= '0;
+      asm_open <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (code_byte) begin
-      asm_data[asm_lane*8+:8] <= code_data.value[7:0];
+    if (code_byte && !asm_open) begin
+      asm_first <= asm_lane;
     end
   end
 
   // A full beat, or the partial beat ahead of a seek or the block end
   always_comb begin
-    beat_push    = 1'b0;
-    beat_in.data = asm_data;
-    beat_in.strb = asm_strb;
-    beat_addr    = {cursor[ADDR_W-1:LANE_BITS], {LANE_BITS{1'b0}}};
+    beat_push          = 1'b0;
+    beat_span_in.first = asm_open ? asm_first : asm_lane;
+    beat_span_in.last  = asm_lane;
+    beat_addr          = {cursor[ADDR_W-1:LANE_BITS], {LANE_BITS{1'b0}}};
     if (code_byte) begin
       beat_push = (asm_lane == LANE_BITS'(BEAT_BYTES - 1));
-      beat_in.data[asm_lane*8+:8] = code_data.value[7:0];
-      beat_in.strb = asm_strb | (AXI_STRB_W'(1) << asm_lane);
     end else if (code_break) begin
-      beat_push = (asm_strb != '0);
+      beat_push         = asm_open;
+      beat_span_in.last = asm_lane - 1'b1;
     end else if (table_valid && table_ready) begin
-      beat_push    = 1'b1;
-      beat_in.data = table_data.data;
-      beat_in.strb = table_data.strb;
+      beat_push          = 1'b1;
+      beat_span_in.first = '0;
+      beat_span_in.last  = '0;
+      for (int k = 1; k < BEAT_BYTES; k++) begin
+        if (table_data.strb[k]) begin
+          beat_span_in.last = LANE_BITS'(k);
+        end
+      end
     end
   end
 
@@ -348,21 +367,56 @@ module hd_lane_wr
   end
   assign beat_out_ready = (axi.wvalid && axi.wready) || drop_beat;
 
-  hd_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(BUFFER_BEATS)
-  ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (beat_push),
-      .in_ready (beat_ready),
-      .in_data  (beat_in),
-      .out_valid(beat_out_valid),
-      .out_ready(beat_out_ready),
-      .out_data (beat_out),
-      .count    (beat_count)
-  );
+  // ---------------------------------------------------------------------------
+  // Beat buffer
+  // ---------------------------------------------------------------------------
+
+`ifdef HD_MEMORY_TABLE
+  $info("hd_memory %m.u_beats fifo depth %0d width %0d flops", BUFFER_BEATS, BEAT_W);
+`endif
+
+  function automatic logic [BEAT_PTR_W-1:0] next_beat(input logic [BEAT_PTR_W-1:0] ptr);
+    return (ptr == BEAT_PTR_W'(BUFFER_BEATS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // A flush keeps the buffer, whose beats the drop path then takes out.
+  assign beat_ready     = (beat_count != BEAT_COUNT_W'(BUFFER_BEATS));
+  assign beat_out_valid = (beat_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_head  <= '0;
+      beat_tail  <= '0;
+      beat_count <= '0;
+    end else begin
+      if (beat_push) begin
+        beat_tail <= next_beat(beat_tail);
+      end
+      if (beat_out_valid && beat_out_ready) begin
+        beat_head <= next_beat(beat_head);
+      end
+      beat_count <= beat_count + BEAT_COUNT_W'(beat_push) -
+          BEAT_COUNT_W'(beat_out_valid && beat_out_ready);
+    end
+  end
+
+  // Only the tail beat is written, and it is free whenever a byte or a line
+  // is taken, because both wait for room in the buffer.
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < BUFFER_BEATS; e++) begin
+      if (beat_tail == BEAT_PTR_W'(e)) begin
+        for (int k = 0; k < BEAT_BYTES; k++) begin
+          if ((code_byte && asm_lane == LANE_BITS'(k)) || (table_valid && table_ready)) begin
+            beat_data[e][8*k+:8] <= (phase == PHASE_TABLE) ? table_data.data[8*k+:8] :
+                code_data.value[7:0];
+          end
+        end
+        if (beat_push) begin
+          beat_span[e] <= beat_span_in;
+        end
+      end
+    end
+  end
 
   hd_fifo #(
       .WIDTH($bits(burst_t)),
@@ -410,9 +464,15 @@ module hd_lane_wr
   );
 
   assign axi.wvalid = len_valid && beat_out_valid;
-  assign axi.wdata  = beat_out.data;
-  assign axi.wstrb  = beat_out.strb;
+  assign axi.wdata  = beat_data[beat_head];
   assign axi.wlast  = (w_beat == len_head);
+
+  always_comb begin
+    for (int k = 0; k < BEAT_BYTES; k++) begin
+      axi.wstrb[k] = (LANE_BITS'(k) >= beat_span[beat_head].first) &&
+          (LANE_BITS'(k) <= beat_span[beat_head].last);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -649,7 +649,6 @@ module hd_mq_code
       .snap_count    (snap_count),
       .snap_valid    (snap_valid),
       .rewind_valid  (rewind),
-      .rewind_count  (snap_valid ? snap_count : '0),
       .rewind_last_ff(snap_valid && snap_last_ff),
       .stop_valid    (stop),
       .stop_kept     (snap_valid ? snap_kept : '0),

@@ -32,7 +32,6 @@ module hd_mq_len
     // area stop: the byte count restarts at the stop point, then every open
     // pass closes at the stop length
     input logic              rewind_valid,
-    input logic [ LEN_W-1:0] rewind_count,
     input logic              rewind_last_ff,
     input logic              stop_valid,
     input logic [PASS_W-1:0] stop_kept,
@@ -47,52 +46,64 @@ module hd_mq_len
   localparam logic [1:0] KIND_TERM = 2'd1;
   localparam logic [1:0] KIND_END = 2'd2;
 
+  // An entry keeps its rule length as an offset from its byte count. A
+  // segment end or an area stop closes a pass it keeps at most one byte below
+  // the pass count, so the offset of such a pass lies between -2 and 3.
+  localparam int unsigned OFFSET_W = 3;
+
+  // The byte index is never more than four below the third byte of a pass
+  // that waits for it, so the low bits of the index find that byte.
+  localparam int unsigned MATCH_W = 3;
+
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
 
-  logic       [ DEPTH-1:0] entry_valid;
-  logic       [       1:0] entry_kind     [DEPTH];
-  logic       [PASS_W-1:0] entry_pass     [DEPTH];
-  logic       [PASS_W-1:0] entry_runs     [DEPTH];
-  logic       [ LEN_W-1:0] entry_count    [DEPTH];
-  logic       [ DEPTH-1:0] entry_closed;
-  logic       [ LEN_W-1:0] entry_rule     [DEPTH];
-  logic       [ DEPTH-1:0] entry_seen;
-  logic       [ DEPTH-1:0] entry_settled;
-  logic       [ DEPTH-1:0] entry_dropped;
-  logic       [ DEPTH-1:0] entry_stopped;
-  logic       [ DEPTH-1:0] entry_overflow;
+  logic       [   DEPTH-1:0] entry_valid;
+  logic       [         1:0] entry_kind     [DEPTH];
+  logic       [  PASS_W-1:0] entry_pass     [DEPTH];
+  logic       [  PASS_W-1:0] entry_runs     [DEPTH];
+  logic       [   LEN_W-1:0] entry_count    [DEPTH];
+  logic       [   DEPTH-1:0] entry_closed;
+  logic       [OFFSET_W-1:0] entry_offset   [DEPTH];
+  logic       [   DEPTH-1:0] entry_seen;
+  logic       [   DEPTH-1:0] entry_settled;
+  logic       [   DEPTH-1:0] entry_dropped;
+  logic       [   DEPTH-1:0] entry_stopped;
+  logic       [   DEPTH-1:0] entry_overflow;
 
-  logic       [ PTR_W-1:0] head;
-  logic       [ PTR_W-1:0] tail;
-  logic       [ PTR_W-1:0] last;
-  logic       [   PTR_W:0] end_count;
-  logic       [ LEN_W-1:0] byte_index;
-  logic                    last_ff;
-  logic       [ LEN_W-1:0] prev_length;
-  logic       [PASS_W-1:0] stop_kept_q;
+  logic       [   PTR_W-1:0] head;
+  logic       [   PTR_W-1:0] tail;
+  logic       [   PTR_W-1:0] last;
+  logic       [     PTR_W:0] end_count;
+  logic       [   LEN_W-1:0] byte_index;
+  logic                      last_ff;
+  logic       [   LEN_W-1:0] prev_length;
+  logic       [  PASS_W-1:0] stop_kept_q;
 
-  logic                    push;
-  logic                    merge;
-  logic                    append;
-  logic                    pop;
-  logic                    retire;
-  logic                    head_ready;
-  logic                    head_settled;
-  logic       [ LEN_W-1:0] close_count;
-  logic                    close_ff;
-  logic                    head_dropped;
-  logic                    head_stop_pass;
-  logic       [ LEN_W-1:0] rule_length;
-  hd_mq_len_t              head_result;
-  logic       [ LEN_W-1:0] byte_back;
-  logic                    rewind_short;
-  logic       [ LEN_W-1:0] rewind_back;
-  logic                    snap_short;
-  logic       [ LEN_W-1:0] snap_back;
-  logic                    close_short;
-  logic       [ LEN_W-1:0] close_back;
+  logic                      push;
+  logic                      merge;
+  logic                      append;
+  logic                      pop;
+  logic                      retire;
+  logic                      head_ready;
+  logic                      head_settled;
+  logic       [   LEN_W-1:0] close_count;
+  logic                      close_ff;
+  logic                      head_dropped;
+  logic                      head_stop_pass;
+  logic       [   LEN_W-1:0] close_rule;
+  logic       [   LEN_W-1:0] head_rule;
+  logic       [   LEN_W-1:0] rule_length;
+  hd_mq_len_t                head_result;
+  logic       [   LEN_W-1:0] byte_back;
+  logic       [   LEN_W-1:0] rewind_count;
+  logic                      rewind_short;
+  logic       [   DEPTH-1:0] byte_match;
+  logic       [   DEPTH-1:0] below_snap;
+  logic       [   DEPTH-1:0] rewound;
+  logic                      snap_short;
+  logic       [   LEN_W-1:0] snap_back;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -164,12 +175,25 @@ module hd_mq_len
   // The third byte of an entry is at index N + 2. Every compare with it is
   // made against the shared value less two, so no entry stores N + 2.
   assign byte_back    = byte_index - LEN_W'(2);
-  assign rewind_short = rewind_count < LEN_W'(2);
-  assign rewind_back  = rewind_count - LEN_W'(2);
   assign snap_short   = snap_count < LEN_W'(3);
   assign snap_back    = snap_count - LEN_W'(2);
-  assign close_short  = close_count < LEN_W'(2);
-  assign close_back   = close_count - LEN_W'(2);
+  assign close_rule   = (close_count > LEN_W'(1) && close_ff) ? close_count - 1'b1 : close_count;
+
+  // A rewind returns to the last snapshot, so its compare is the one that
+  // settles a pass. All bytes before a segment end or an area stop have
+  // reached the queue when it closes the open passes, so a pass whose third
+  // byte has not been seen is one within two bytes of the end.
+  assign rewind_count = snap_valid ? snap_count : '0;
+  assign rewind_short = !snap_valid || (snap_count < LEN_W'(2));
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      byte_match[i] = byte_valid && !entry_closed[i] && !entry_seen[i] &&
+          (entry_count[i][MATCH_W-1:0] == byte_back[MATCH_W-1:0]);
+      below_snap[i] = (entry_count[i] < snap_back);
+      rewound[i] = rewind_valid && (rewind_short || !below_snap[i]);
+    end
+  end
 
   // A byte is matched against every pass still waiting for it, and a segment
   // end or an area stop closes every open pass with its length.
@@ -180,7 +204,7 @@ module hd_mq_len
         entry_pass[i]     <= push_pass;
         entry_runs[i]     <= PASS_W'(1);
         entry_count[i]    <= push_count;
-        entry_rule[i]     <= (push_kind == KIND_PASS) ? push_count + LEN_W'(3) : push_count;
+        entry_offset[i]   <= (push_kind == KIND_PASS) ? OFFSET_W'(3) : '0;
         entry_seen[i]     <= 1'b0;
         entry_settled[i]  <= 1'b0;
         entry_closed[i]   <= (push_kind != KIND_PASS) || push_dropped;
@@ -197,25 +221,23 @@ module hd_mq_len
           entry_runs[i] <= entry_runs[i] - 1'b1;
         end
         // third byte out: N + 3, less one when that byte is 0xFF
-        if (byte_valid && !entry_closed[i] && entry_count[i] == byte_back) begin
-          entry_seen[i] <= 1'b1;
-          entry_rule[i] <= (byte_data == 8'hff) ? byte_index : byte_index + 1'b1;
+        if (byte_match[i]) begin
+          entry_seen[i]   <= 1'b1;
+          entry_offset[i] <= (byte_data == 8'hff) ? OFFSET_W'(2) : OFFSET_W'(3);
         end
-        if (rewind_valid && (rewind_short || entry_count[i] >= rewind_back)) begin
+        if (rewound[i]) begin
           entry_seen[i] <= 1'b0;
         end
-        entry_settled[i] <= entry_seen[i] && snap_valid && !snap_short &&
-            (entry_count[i] < snap_back) &&
-            !(rewind_valid && (rewind_short || entry_count[i] >= rewind_back));
+        entry_settled[i] <= entry_seen[i] && snap_valid && !snap_short && below_snap[i] &&
+            !rewound[i];
 
         // a segment end shorter than N + 3 sets the length, again less one
         // when its last byte is 0xFF
         if (entry_valid[i] && !entry_closed[i] &&
             ((push && push_kind == KIND_TERM) || stop_valid)) begin
           entry_closed[i] <= 1'b1;
-          if (close_short || close_back <= entry_count[i]) begin
-            entry_rule[i] <= (close_count > LEN_W'(1) && close_ff) ? close_count - 1'b1 :
-                close_count;
+          if (!entry_seen[i] && !byte_match[i]) begin
+            entry_offset[i] <= close_rule[OFFSET_W-1:0] - entry_count[i][OFFSET_W-1:0];
           end
         end
         if (stop_valid && entry_valid[i]) begin
@@ -237,7 +259,8 @@ module hd_mq_len
       (entry_stopped[head] && entry_pass[head] >= stop_kept_q);
   assign head_stop_pass = entry_stopped[head] && (entry_pass[head] + 1'b1 == stop_kept_q);
 
-  assign rule_length = (entry_rule[head] < prev_length) ? prev_length : entry_rule[head];
+  assign head_rule = entry_count[head] + LEN_W'($signed(entry_offset[head]));
+  assign rule_length = (head_rule < prev_length) ? prev_length : head_rule;
 
   always_comb begin
     head_result             = '0;

@@ -75,7 +75,6 @@ module hd_rdhull
     SEND_SUMMARY,
     SEND_LOW,
     SEND_HIGH,
-    SEND_PACK,
     SEND_LINE
   } send_e;
 
@@ -145,7 +144,8 @@ module hd_rdhull
   // candidate point and hull top
   logic            [    PASS_W-1:0] cand_pass;
   logic            [     LEN_W-1:0] cand_length;
-  logic            [       D_W-1:0] cand_dist;
+  logic            [   DELTA_W-1:0] dist_gap;
+  logic                             dist_above;
   logic                             top_valid;
   hull_point_t                      top;
   logic            [      RAM_AW:0] stack_size;
@@ -369,9 +369,9 @@ module hd_rdhull
         end
         ST_ADD: begin
           dist_acc <= dist_new;
-          state    <= (dist_new > (top_valid ? top.distortion : '0)) ? ST_DIFF : ST_IDLE;
+          state    <= ST_DIFF;
         end
-        ST_DIFF:  state <= ST_LOG;
+        ST_DIFF:  state <= dist_above ? ST_LOG : ST_IDLE;
         ST_LOG:   state <= ST_SLOPE;
         ST_SLOPE: state <= ST_DECIDE;
         ST_DECIDE: begin
@@ -392,7 +392,7 @@ module hd_rdhull
             top.pass       <= cand_pass;
             top.slope      <= slope_q;
             top.length     <= cand_length;
-            top.distortion <= cand_dist;
+            top.distortion <= dist_acc;
             state          <= ST_IDLE;
           end
         end
@@ -415,35 +415,38 @@ module hd_rdhull
     end
   end
 
+  // The candidate is the accumulated distortion from the add on, so the
+  // gap to the hull top also decides whether the pass is a hull candidate.
+  assign dist_gap   = DELTA_W'(dist_acc) - DELTA_W'(top_valid ? top.distortion : '0);
+  assign dist_above = !dist_gap[DELTA_W-1] && (dist_gap != '0);
+
   // candidate and slope pipeline
   always_ff @(posedge clk) begin
     if (take) begin
       cand_length <= len.pass.length;
     end
-    // The weighted sum is registered ahead of the add, to keep the
-    // distortion memory read off the accumulate and compare path.
     if (take_kept) begin
-      cand_pass   <= pass_index;
-      dist_pass_q <= dist_pass;
-    end
-    if (state == ST_ADD) begin
-      cand_dist <= dist_new;
+      cand_pass <= pass_index;
     end
     if (state == ST_DIFF) begin
-      delta_dist   <= DELTA_W'(cand_dist) - DELTA_W'(top_valid ? top.distortion : '0);
-      delta_length <= cand_length - (top_valid ? top.length : '0);
-      same_length  <= cand_length == (top_valid ? top.length : '0);
-    end
-    if (state == ST_LOG) begin
-      log_dist_q   <= log_dist;
-      log_length_q <= log_length;
-    end
-    if (state == ST_SLOPE) begin
-      slope_q <= slope;
+      same_length <= cand_length == (top_valid ? top.length : '0);
     end
     if (take && len.last) begin
       final_length <= len.pass.length;
     end
+  end
+
+  // Each pipeline register is read only in the state after the one that
+  // loads it, so it is loaded in every clock. The weighted sum is registered
+  // ahead of the add, to keep the distortion memory read off the accumulate
+  // path.
+  always_ff @(posedge clk) begin
+    dist_pass_q  <= dist_pass;
+    delta_dist   <= dist_gap;
+    delta_length <= cand_length - (top_valid ? top.length : '0);
+    log_dist_q   <= log_dist;
+    log_length_q <= log_length;
+    slope_q      <= slope;
   end
 
   // ---------------------------------------------------------------------------
@@ -556,8 +559,7 @@ module hd_rdhull
           end
         end
         SEND_LOW:  send <= SEND_HIGH;
-        SEND_HIGH: send <= SEND_PACK;
-        SEND_PACK: send <= SEND_LINE;
+        SEND_HIGH: send <= SEND_LINE;
         default: begin
           if (table_ready) begin
             send_pass <= send_pass + PASS_W'(2);
@@ -577,10 +579,18 @@ module hd_rdhull
     if (send == SEND_HIGH) begin
       low_word <= send_word;
     end
-    if (send == SEND_PACK) begin
-      line_data[ENTRY_W-1:0] <= expand(low_word);
-      line_data[AXI_DATA_W-1:ENTRY_W] <= send_has_high ? expand(send_word) : '0;
-      line_strb <= send_has_high ? '1 : AXI_STRB_W'(16'h00ff);
+  end
+
+  // A line is formed from the buffer output, which holds the higher pass
+  // until the line is taken, because the buffer being sent is neither read
+  // nor written in between.
+  always_comb begin
+    line_data              = '0;
+    line_data[ENTRY_W-1:0] = expand(low_word);
+    line_strb              = AXI_STRB_W'(16'h00ff);
+    if (send_has_high) begin
+      line_data[AXI_DATA_W-1:ENTRY_W] = expand(send_word);
+      line_strb                       = '1;
     end
   end
 

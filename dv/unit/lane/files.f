@@ -27,6 +27,7 @@ rtl/coding/hd_lane_wr.sv
 rtl/coding/hd_lane.sv
 rtl/chk/hd_mq_chk.sv
 rtl/chk/hd_mq_code_chk.sv
+rtl/chk/hd_mq_len_chk.sv
 rtl/chk/hd_mq_bind.sv
 rtl/chk/hd_rdhull_chk.sv
 rtl/chk/hd_rdhull_bind.sv

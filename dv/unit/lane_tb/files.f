@@ -32,6 +32,7 @@ rtl/chk/hd_bpc_pass_chk.sv
 rtl/chk/hd_bpc_bind.sv
 rtl/chk/hd_mq_chk.sv
 rtl/chk/hd_mq_code_chk.sv
+rtl/chk/hd_mq_len_chk.sv
 rtl/chk/hd_mq_bind.sv
 rtl/chk/hd_rdhull_chk.sv
 rtl/chk/hd_rdhull_bind.sv

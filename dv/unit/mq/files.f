@@ -8,6 +8,7 @@ rtl/coding/hd_mq_code.sv
 rtl/coding/hd_mq.sv
 rtl/chk/hd_mq_chk.sv
 rtl/chk/hd_mq_code_chk.sv
+rtl/chk/hd_mq_len_chk.sv
 rtl/chk/hd_mq_bind.sv
 dv/model/hd_model_pkg.sv
 dv/unit/mq/tb_mq.sv
