@@ -21,11 +21,10 @@ module hd_mq_len_chk
     input logic             byte_valid,
     input logic [      7:0] byte_data,
     input logic [LEN_W-1:0] byte_index,
-    input logic [LEN_W-1:0] byte_back,
     input logic [DEPTH-1:0] byte_match,
     input logic             stop_valid,
     input logic [LEN_W-1:0] close_count,
-    input logic [LEN_W-1:0] close_rule,
+    input logic             close_ff,
     input logic [DEPTH-1:0] entry_valid,
     input logic [DEPTH-1:0] entry_closed,
     input logic [DEPTH-1:0] entry_seen,
@@ -46,6 +45,8 @@ module hd_mq_len_chk
   logic             closing;
   logic             close_short;
   logic [LEN_W-1:0] close_back;
+  logic [LEN_W-1:0] close_rule;
+  logic [LEN_W-1:0] byte_back;
   logic [DEPTH-1:0] full_match;
   logic [DEPTH-1:0] full_close;
   logic [DEPTH-1:0] seen_close;
@@ -54,6 +55,8 @@ module hd_mq_len_chk
   assign closing     = (push && push_kind == KIND_TERM) || stop_valid;
   assign close_short = close_count < LEN_W'(2);
   assign close_back  = close_count - LEN_W'(2);
+  assign close_rule  = (close_count > LEN_W'(1) && close_ff) ? close_count - 1'b1 : close_count;
+  assign byte_back   = byte_index - LEN_W'(2);
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin

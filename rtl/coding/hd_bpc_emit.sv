@@ -109,11 +109,11 @@ module hd_bpc_emit
   // Four table values of at most 16 bits each fit the column sum.
   localparam int unsigned COLUMN_SUM_W = 18;
   localparam int unsigned INDEX_SUM_W = 7;
-  localparam int signed TS_BASE = hd_dist_tables_pkg::TS[0];
-  localparam int signed TS_STEP = hd_dist_tables_pkg::TS[1] - hd_dist_tables_pkg::TS[0];
+  localparam int signed TS_BASE = int'(hd_dist_tables_pkg::TS[0]);
+  localparam int signed TS_STEP = int'(hd_dist_tables_pkg::TS[1]) - TS_BASE;
   localparam int unsigned MIDDLE = hd_dist_tables_pkg::DIST_INDEX / 2;
-  localparam int signed TR_BASE = hd_dist_tables_pkg::TR[MIDDLE];
-  localparam int signed TR_STEP = hd_dist_tables_pkg::TR[MIDDLE+1] - hd_dist_tables_pkg::TR[MIDDLE];
+  localparam int signed TR_BASE = int'(hd_dist_tables_pkg::TR[MIDDLE]);
+  localparam int signed TR_STEP = int'(hd_dist_tables_pkg::TR[MIDDLE+1]) - TR_BASE;
 
   logic        [             3:0]      adds_q;
   logic        [             3:0][5:0] index_q;

@@ -15,11 +15,14 @@ module hd_lane_wr
     input logic rst_n,
     input logic flush,
 
-    // block addresses, queued at the block start
+    // Block addresses, queued at the block start. Both start on a beat, so
+    // their low bits are only checked.
     output logic              ready,
     input  logic              start,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ADDR_W-1:0] code_addr,
     input  logic [ADDR_W-1:0] table_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic        code_valid,
     output logic        code_ready,
@@ -42,7 +45,6 @@ module hd_lane_wr
   localparam int unsigned BEAT_COUNT_W = $clog2(BUFFER_BEATS + 1);
   localparam int unsigned BEAT_PTR_W = $clog2(BUFFER_BEATS);
   localparam int unsigned BEAT_ADDR_W = ADDR_W - LANE_BITS;
-  localparam int unsigned BEAT_W = AXI_DATA_W + 2 * LANE_BITS;
   localparam int unsigned BLOCK_COUNT_W = $clog2(BLOCKS + 1);
   localparam int unsigned TALLY_W = 6;
 
@@ -372,7 +374,8 @@ module hd_lane_wr
   // ---------------------------------------------------------------------------
 
 `ifdef HD_MEMORY_TABLE
-  $info("hd_memory %m.u_beats fifo depth %0d width %0d flops", BUFFER_BEATS, BEAT_W);
+  $info("hd_memory %m.u_beats fifo depth %0d width %0d flops", BUFFER_BEATS,
+        AXI_DATA_W + 2 * LANE_BITS);
 `endif
 
   function automatic logic [BEAT_PTR_W-1:0] next_beat(input logic [BEAT_PTR_W-1:0] ptr);

@@ -92,11 +92,11 @@ module hd_mq_len
   logic                      close_ff;
   logic                      head_dropped;
   logic                      head_stop_pass;
-  logic       [   LEN_W-1:0] close_rule;
+  logic       [OFFSET_W-1:0] close_rule;
   logic       [   LEN_W-1:0] head_rule;
   logic       [   LEN_W-1:0] rule_length;
   hd_mq_len_t                head_result;
-  logic       [   LEN_W-1:0] byte_back;
+  logic       [ MATCH_W-1:0] byte_back;
   logic       [   LEN_W-1:0] rewind_count;
   logic                      rewind_short;
   logic       [   DEPTH-1:0] byte_match;
@@ -174,10 +174,10 @@ module hd_mq_len
 
   // The third byte of an entry is at index N + 2. Every compare with it is
   // made against the shared value less two, so no entry stores N + 2.
-  assign byte_back    = byte_index - LEN_W'(2);
+  assign byte_back    = byte_index[MATCH_W-1:0] - MATCH_W'(2);
   assign snap_short   = snap_count < LEN_W'(3);
   assign snap_back    = snap_count - LEN_W'(2);
-  assign close_rule   = (close_count > LEN_W'(1) && close_ff) ? close_count - 1'b1 : close_count;
+  assign close_rule   = close_count[OFFSET_W-1:0] - OFFSET_W'(close_count > LEN_W'(1) && close_ff);
 
   // A rewind returns to the last snapshot, so its compare is the one that
   // settles a pass. All bytes before a segment end or an area stop have
@@ -189,7 +189,7 @@ module hd_mq_len
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       byte_match[i] = byte_valid && !entry_closed[i] && !entry_seen[i] &&
-          (entry_count[i][MATCH_W-1:0] == byte_back[MATCH_W-1:0]);
+          (entry_count[i][MATCH_W-1:0] == byte_back);
       below_snap[i] = (entry_count[i] < snap_back);
       rewound[i] = rewind_valid && (rewind_short || !below_snap[i]);
     end
@@ -237,7 +237,7 @@ module hd_mq_len
             ((push && push_kind == KIND_TERM) || stop_valid)) begin
           entry_closed[i] <= 1'b1;
           if (!entry_seen[i] && !byte_match[i]) begin
-            entry_offset[i] <= close_rule[OFFSET_W-1:0] - entry_count[i][OFFSET_W-1:0];
+            entry_offset[i] <= close_rule - entry_count[i][OFFSET_W-1:0];
           end
         end
         if (stop_valid && entry_valid[i]) begin
