@@ -54,6 +54,7 @@ bind hd_mq_len hd_mq_len_chk #(
     .push        (push),
     .push_kind   (push_kind),
     .push_count  (push_count),
+    .push_pass   (push_pass),
     .byte_valid  (byte_valid),
     .byte_data   (byte_data),
     .byte_index  (byte_index),
@@ -68,5 +69,6 @@ bind hd_mq_len hd_mq_len_chk #(
     .head_kind   (entry_kind[head]),
     .head_dropped(head_dropped),
     .pop         (pop),
-    .head_rule   (head_rule)
+    .head_rule   (head_rule),
+    .head_passes (head_result.passes)
 );

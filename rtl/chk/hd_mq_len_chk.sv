@@ -9,30 +9,32 @@ module hd_mq_len_chk
     parameter  int unsigned DEPTH = 8,
     localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             flush,
-    input logic             append,
-    input logic [PTR_W-1:0] tail,
-    input logic [PTR_W-1:0] head,
-    input logic             push,
-    input logic [      1:0] push_kind,
-    input logic [LEN_W-1:0] push_count,
-    input logic             byte_valid,
-    input logic [      7:0] byte_data,
-    input logic [LEN_W-1:0] byte_index,
-    input logic [DEPTH-1:0] byte_match,
-    input logic             stop_valid,
-    input logic [LEN_W-1:0] close_count,
-    input logic             close_ff,
-    input logic [DEPTH-1:0] entry_valid,
-    input logic [DEPTH-1:0] entry_closed,
-    input logic [DEPTH-1:0] entry_seen,
-    input logic [LEN_W-1:0] entry_count [DEPTH],
-    input logic [      1:0] head_kind,
-    input logic             head_dropped,
-    input logic             pop,
-    input logic [LEN_W-1:0] head_rule
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input logic              append,
+    input logic [ PTR_W-1:0] tail,
+    input logic [ PTR_W-1:0] head,
+    input logic              push,
+    input logic [       1:0] push_kind,
+    input logic [ LEN_W-1:0] push_count,
+    input logic [PASS_W-1:0] push_pass,
+    input logic              byte_valid,
+    input logic [       7:0] byte_data,
+    input logic [ LEN_W-1:0] byte_index,
+    input logic [ DEPTH-1:0] byte_match,
+    input logic              stop_valid,
+    input logic [ LEN_W-1:0] close_count,
+    input logic              close_ff,
+    input logic [ DEPTH-1:0] entry_valid,
+    input logic [ DEPTH-1:0] entry_closed,
+    input logic [ DEPTH-1:0] entry_seen,
+    input logic [ LEN_W-1:0] entry_count [DEPTH],
+    input logic [       1:0] head_kind,
+    input logic              head_dropped,
+    input logic              pop,
+    input logic [ LEN_W-1:0] head_rule,
+    input logic [PASS_W-1:0] head_passes
 );
 
   localparam logic [1:0] KIND_PASS = 2'd0;
@@ -42,15 +44,16 @@ module hd_mq_len_chk
   // Compares and rule lengths at full width
   // ---------------------------------------------------------------------------
 
-  logic             closing;
-  logic             close_short;
-  logic [LEN_W-1:0] close_back;
-  logic [LEN_W-1:0] close_rule;
-  logic [LEN_W-1:0] byte_back;
-  logic [DEPTH-1:0] full_match;
-  logic [DEPTH-1:0] full_close;
-  logic [DEPTH-1:0] seen_close;
-  logic [LEN_W-1:0] rule        [DEPTH];
+  logic              closing;
+  logic              close_short;
+  logic [ LEN_W-1:0] close_back;
+  logic [ LEN_W-1:0] close_rule;
+  logic [ LEN_W-1:0] byte_back;
+  logic [ DEPTH-1:0] full_match;
+  logic [ DEPTH-1:0] full_close;
+  logic [ DEPTH-1:0] seen_close;
+  logic [ LEN_W-1:0] rule        [DEPTH];
+  logic [PASS_W-1:0] pass        [DEPTH];
 
   assign closing     = (push && push_kind == KIND_TERM) || stop_valid;
   assign close_short = close_count < LEN_W'(2);
@@ -70,7 +73,11 @@ module hd_mq_len_chk
     for (int i = 0; i < DEPTH; i++) begin
       if (append && tail == PTR_W'(i)) begin
         rule[i] <= (push_kind == KIND_PASS) ? push_count + LEN_W'(3) : push_count;
+        pass[i] <= push_pass;
       end else begin
+        if (pop && head == PTR_W'(i)) begin
+          pass[i] <= pass[i] + 1'b1;
+        end
         if (full_match[i]) begin
           rule[i] <= (byte_data == 8'hff) ? byte_index : byte_index + 1'b1;
         end
@@ -103,6 +110,10 @@ module hd_mq_len_chk
     assert property (entry_valid[i] && !entry_closed[i] && closing |->
                      seen_close[i] == full_close[i]);
   end
+
+  // the pass numbers counted at the head are those of the entries
+  a_head_pass :
+  assert property (pop |-> head_passes == pass[head]);
 
   // every pass length that leaves the queue has the rule of the full width
   a_rule_offset :

@@ -61,7 +61,6 @@ module hd_mq_len
 
   logic       [   DEPTH-1:0] entry_valid;
   logic       [         1:0] entry_kind     [DEPTH];
-  logic       [  PASS_W-1:0] entry_pass     [DEPTH];
   logic       [  PASS_W-1:0] entry_runs     [DEPTH];
   logic       [   LEN_W-1:0] entry_count    [DEPTH];
   logic       [   DEPTH-1:0] entry_closed;
@@ -90,6 +89,7 @@ module hd_mq_len
   logic                      head_settled;
   logic       [   LEN_W-1:0] close_count;
   logic                      close_ff;
+  logic       [  PASS_W-1:0] head_pass;
   logic                      head_dropped;
   logic                      head_stop_pass;
   logic       [OFFSET_W-1:0] close_rule;
@@ -201,9 +201,8 @@ module hd_mq_len
     for (int i = 0; i < DEPTH; i++) begin
       if (append && tail == PTR_W'(i)) begin
         entry_kind[i]     <= push_kind;
-        entry_pass[i]     <= push_pass;
         entry_runs[i]     <= PASS_W'(1);
-        entry_count[i]    <= push_count;
+        entry_count[i]    <= (push_kind == KIND_END) ? LEN_W'(push_pass) : push_count;
         entry_offset[i]   <= (push_kind == KIND_PASS) ? OFFSET_W'(3) : '0;
         entry_seen[i]     <= 1'b0;
         entry_settled[i]  <= 1'b0;
@@ -212,9 +211,6 @@ module hd_mq_len
         entry_stopped[i]  <= 1'b0;
         entry_overflow[i] <= push_overflow;
       end else begin
-        if (pop && head == PTR_W'(i)) begin
-          entry_pass[i] <= entry_pass[i] + 1'b1;
-        end
         if (merge && last == PTR_W'(i) && !(pop && head == PTR_W'(i))) begin
           entry_runs[i] <= entry_runs[i] + 1'b1;
         end else if (!(merge && last == PTR_W'(i)) && pop && head == PTR_W'(i)) begin
@@ -253,19 +249,28 @@ module hd_mq_len
 
   // An open pass resolves once its third byte is out and no area stop can
   // rewrite that byte any more.
+  // Passes leave in order, so the pass number of the head is counted here.
+  // An end entry keeps the pass count of its block in its byte count.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      head_pass <= '0;
+    end else if (pop) begin
+      head_pass <= (entry_kind[head] == KIND_END) ? '0 : head_pass + 1'b1;
+    end
+  end
+
   assign head_settled = entry_settled[head];
   assign head_ready = entry_valid[head] && (entry_closed[head] || head_settled);
-  assign head_dropped   = entry_dropped[head] ||
-      (entry_stopped[head] && entry_pass[head] >= stop_kept_q);
-  assign head_stop_pass = entry_stopped[head] && (entry_pass[head] + 1'b1 == stop_kept_q);
+  assign head_dropped = entry_dropped[head] || (entry_stopped[head] && head_pass >= stop_kept_q);
+  assign head_stop_pass = entry_stopped[head] && (head_pass + 1'b1 == stop_kept_q);
 
   assign head_rule = entry_count[head] + LEN_W'($signed(entry_offset[head]));
   assign rule_length = (head_rule < prev_length) ? prev_length : head_rule;
 
   always_comb begin
     head_result             = '0;
-    head_result.passes      = entry_pass[head];
-    head_result.pass.pass   = entry_pass[head];
+    head_result.passes      = head_pass;
+    head_result.pass.pass   = head_pass;
     head_result.pass.length = rule_length;
     head_result.pass.term   = head_stop_pass;
     head_result.dropped     = head_dropped;
@@ -276,6 +281,7 @@ module hd_mq_len
       end
       KIND_END: begin
         head_result.last        = 1'b1;
+        head_result.passes      = PASS_W'(entry_count[head]);
         head_result.dropped     = 1'b0;
         head_result.overflow    = entry_overflow[head];
         head_result.pass.pass   = '0;

@@ -150,9 +150,9 @@ module hd_rdhull
   hull_point_t                      top;
   logic            [      RAM_AW:0] stack_size;
   logic            [   DELTA_W-1:0] delta_dist;
-  logic            [     LEN_W-1:0] delta_length;
-  logic            [     LOG_W-1:0] log_dist;
-  logic            [     LOG_W-1:0] log_length;
+  logic            [     LEN_W-1:0] length_gap;
+  logic            [   DELTA_W-1:0] log_in;
+  logic            [     LOG_W-1:0] log_value;
   logic            [     LOG_W-1:0] log_dist_q;
   logic            [     LOG_W-1:0] log_length_q;
   logic                             same_length;
@@ -301,8 +301,11 @@ module hd_rdhull
   // Hull update
   // ---------------------------------------------------------------------------
 
-  assign log_dist = log2q8(delta_dist);
-  assign log_length = log2q8(DELTA_W'(delta_length));
+  // One logarithm serves both gaps: the length gap as it is formed and the
+  // registered distortion gap a clock later.
+  assign length_gap = cand_length - (top_valid ? top.length : '0);
+  assign log_in = (state == ST_DIFF) ? DELTA_W'(length_gap) : delta_dist;
+  assign log_value = log2q8(log_in);
   assign slope_raw = $signed(
       {2'b00, log_dist_q}
   ) - $signed(
@@ -429,7 +432,8 @@ module hd_rdhull
       cand_pass <= pass_index;
     end
     if (state == ST_DIFF) begin
-      same_length <= cand_length == (top_valid ? top.length : '0);
+      same_length  <= cand_length == (top_valid ? top.length : '0);
+      log_length_q <= log_value;
     end
     if (take && len.last) begin
       final_length <= len.pass.length;
@@ -441,12 +445,10 @@ module hd_rdhull
   // ahead of the add, to keep the distortion memory read off the accumulate
   // path.
   always_ff @(posedge clk) begin
-    dist_pass_q  <= dist_pass;
-    delta_dist   <= dist_gap;
-    delta_length <= cand_length - (top_valid ? top.length : '0);
-    log_dist_q   <= log_dist;
-    log_length_q <= log_length;
-    slope_q      <= slope;
+    dist_pass_q <= dist_pass;
+    delta_dist  <= dist_gap;
+    log_dist_q  <= log_value;
+    slope_q     <= slope;
   end
 
   // ---------------------------------------------------------------------------
