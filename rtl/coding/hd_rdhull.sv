@@ -144,6 +144,11 @@ module hd_rdhull
   // candidate point and hull top
   logic            [    PASS_W-1:0] cand_pass;
   logic            [     LEN_W-1:0] cand_length;
+  logic            [   DELTA_W-1:0] dist_operand;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // bit 0 only produces the carry in
+  logic            [     DELTA_W:0] dist_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [   DELTA_W-1:0] dist_gap;
   logic                             dist_above;
   logic                             top_valid;
@@ -287,7 +292,6 @@ module hd_rdhull
   // plane weight 4^q is applied.
   assign pass_sum  = dist_rd_data.sum;
   assign dist_pass = D_W'(pass_sum) << {dist_rd_data.plane, 1'b0};
-  assign dist_new  = dist_acc + dist_pass_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -418,9 +422,15 @@ module hd_rdhull
     end
   end
 
-  // The candidate is the accumulated distortion from the add on, so the
-  // gap to the hull top also decides whether the pass is a hull candidate.
-  assign dist_gap   = DELTA_W'(dist_acc) - DELTA_W'(top_valid ? top.distortion : '0);
+  // One adder takes the weighted sum into the accumulator, then the gap from
+  // the hull top as the accumulator plus the top's complement and a carry in
+  // below the lowest bit. The candidate is the accumulated distortion from the
+  // add on, so the gap also decides whether the pass is a hull candidate.
+  assign dist_operand = (state == ST_ADD) ? DELTA_W'(dist_pass_q) :
+      ~DELTA_W'(top_valid ? top.distortion : '0);
+  assign dist_sum = {1'b0, dist_acc, 1'b1} + {dist_operand, state != ST_ADD};
+  assign dist_new = dist_sum[D_W:1];
+  assign dist_gap = dist_sum[DELTA_W:1];
   assign dist_above = !dist_gap[DELTA_W-1] && (dist_gap != '0);
 
   // candidate and slope pipeline
