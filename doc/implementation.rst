@@ -253,121 +253,24 @@ fifth of the period is left on the far side of every port.
 4.1 Run
 -------
 
-The results below are from one run of ``make synth`` on commit f8ab09b
-(``f8ab09b8f4c9851a8b0a9adebe9086020c84515d``) into an empty build folder,
-with one unit at a time. Every unit was synthesized and timed from one
-elaboration, and the whole encoder was then timed from the unit models. The
-run took 30 minutes. It ends with a failure on three budget checks (section
-4.5). No setup check fails.
-
-The rate, packet, front and coding stages were being changed on other
-branches when this run was made, so ``hd_rate``, ``hd_t2``, ``hd_ingest``,
-``hd_dwt``, ``hd_quant``, the lane, ``hd_cbsched`` and ``hd_ctrl`` must be
-synthesized again, and the whole encoder timed again, once those changes
-are merged. ``hd_cs`` and the AXI arbiters are not affected.
+The results below are from ``make synth`` with four units at a time
+(``SYNTH_JOBS=4``) on commit 00f50ec into an empty build folder, and from
+``syn/synth.sh lane top`` on commit 44c3792, which changes only the lane,
+into the same folder. Every other unit was synthesized from one elaboration
+of commit 00f50ec. The run fails five budget checks (section 4.5). No setup
+check fails.
 
 4.2 Size
 --------
 
 The size of the default build by unit is listed below. Cells are standard
-cells without the macros, the area includes the macros, and the lane row
-counts all sixteen lanes. The glue of ``hd_top`` maps to no standard cell.
+cells without the macros, and the lane row counts all sixteen lanes. The
+glue of ``hd_top`` maps to no standard cell.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Instances
-     - Cells
-     - Flops
-     - Macros
-     - Area (mm²)
-   * - ``hd_ctrl``
-     - 1
-     - 83,483
-     - 16,430
-     - 1
-     - 1.76
-   * - ``hd_ingest``
-     - 1
-     - 25,638
-     - 2,757
-     - 12
-     - 1.02
-   * - ``hd_dwt``
-     - 1
-     - 69,751
-     - 9,349
-     - 14
-     - 4.81
-   * - ``hd_quant``
-     - 1
-     - 63,880
-     - 14,967
-     - 4
-     - 1.74
-   * - ``hd_cbsched``
-     - 1
-     - 70,409
-     - 14,521
-     - 9
-     - 2.06
-   * - ``hd_lane``
-     - 16
-     - 1,142,816
-     - 144,592
-     - 352
-     - 41.10
-   * - ``hd_rate``
-     - 1
-     - 216,045
-     - 33,505
-     - 69
-     - 12.68
-   * - ``hd_t2``
-     - 1
-     - 186,427
-     - 35,797
-     - 66
-     - 7.96
-   * - ``hd_cs``
-     - 1
-     - 40,833
-     - 9,165
-     - 0
-     - 0.81
-   * - ``hd_axi_rd_arb`` (port A)
-     - 1
-     - 667
-     - 91
-     - 0
-     - 0.01
-   * - ``hd_axi_wr_arb`` (port A)
-     - 1
-     - 1,440
-     - 417
-     - 0
-     - 0.03
-   * - ``hd_axi_rd_arb`` (port B)
-     - 1
-     - 667
-     - 91
-     - 0
-     - 0.01
-   * - ``hd_axi_wr_arb`` (port B)
-     - 1
-     - 6,960
-     - 829
-     - 0
-     - 0.11
-   * - Total
-     - 28
-     - 1,909,016
-     - 282,511
-     - 527
-     - 74.09
-
-One lane holds 71,426 cells, 9,037 flops and 22 macros.
+One lane holds 52,873 cells, 6,332 flops and 22 macros.
 
 4.3 Unit timing
 ---------------
@@ -378,178 +281,127 @@ and capture registers, without the buffers that the timing step inserted. A
 path from ``rst_n`` or another port carries the input delay of the
 constraints.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Start
-     - End
-     - Setup slack (ns)
-     - Depth
-     - Hold slack (ns)
+* - Unit
+     - Instances
+     - Cells
+     - Flops
+     - Macros
    * - ``hd_ctrl``
-     - ``front_job[2606]``
-     - ``u_seq/slot_layout[509]``
-     - 5.47
-     - 49
-     - -0.75
+     - 1
+     - 82,848
+     - 16,392
+     - 1
    * - ``hd_ingest``
-     - ``rst_n``
-     - ``job.ready``
-     - 8.65
-     - 3
-     - -0.67
+     - 1
+     - 28,393
+     - 2,778
+     - 12
    * - ``hd_dwt``
-     - ``u_lift/u_row_buffer`` macro
-     - ``u_lift/u_vert_a/p2_sum[65]``
-     - 2.45
-     - 28
-     - -0.82
+     - 1
+     - 76,322
+     - 9,349
+     - 14
    * - ``hd_quant``
-     - ``setup_comp[0]``
-     - ``u_bands/rects[142]``
-     - 1.83
-     - 49
-     - -0.68
+     - 1
+     - 65,338
+     - 14,745
+     - 4
    * - ``hd_cbsched``
-     - ``u_dispatch_order/rd_ptr[1]``
-     - ``ready_rows[1120]``
-     - 3.79
-     - 56
-     - -0.95
+     - 1
+     - 66,968
+     - 12,810
+     - 9
    * - ``hd_lane``
-     - ``u_bpc/g_bank[3].u_coef`` macro
-     - ``u_bpc/save_max[4]``
-     - 3.13
-     - 21
-     - -0.96
+     - 16
+     - 845,968
+     - 101,312
+     - 352
    * - ``hd_rate``
-     - ``u_coder/u_pack/p_beat[163]``
-     - ``u_coder/u_pack/acc[2]``
-     - 0.62
-     - 52
-     - -0.88
+     - 1
+     - 160,014
+     - 21,337
+     - 62
    * - ``hd_t2``
-     - ``u_engine/u_hdr/u_pack/acc_bits[1]``
-     - ``u_engine/u_hdr/u_pack/acc[1]``
-     - 1.11
-     - 52
-     - -0.83
+     - 1
+     - 117,663
+     - 16,947
+     - 71
    * - ``hd_cs``
-     - ``offset[1]``
-     - ``pkt.ready``
-     - 6.99
-     - 21
-     - 0.15
+     - 1
+     - 40,957
+     - 9,161
+     - 0
    * - ``hd_axi_rd_arb`` (port A)
-     - ``m_rid[2]``
-     - ``client[1].rdata[100]``
-     - 7.75
-     - 4
-     - 0.17
+     - 1
+     - 667
+     - 91
+     - 0
    * - ``hd_axi_wr_arb`` (port A)
-     - ``m_bid[4]``
-     - ``client[0].bresp[0]``
-     - 8.33
-     - 4
-     - 0.18
+     - 1
+     - 1,788
+     - 505
+     - 0
    * - ``hd_axi_rd_arb`` (port B)
-     - ``m_rid[2]``
-     - ``client[1].rdata[100]``
-     - 7.75
-     - 4
-     - 0.17
+     - 1
+     - 667
+     - 91
+     - 0
    * - ``hd_axi_wr_arb`` (port B)
-     - ``flush``
-     - ``client[16].awready``
-     - 4.38
-     - 22
-     - 0.17
+     - 1
+     - 7,812
+     - 928
+     - 0
+   * - Total
+     - 28
+     - 1,495,405
+     - 206,446
+     - 525
 
-Every unit meets 64 MHz before placement. The smallest margin is in
-``hd_rate``, on a path inside the header packer of its header coder
-(``u_coder/u_pack``), and the ``hd_t2`` path stays inside the same packer
-of its own header coder. These margins hold no wire delay beyond the
-wire-load model and no clock skew.
-
-The hold slack before the clock tree is built is negative in every unit
-but ``hd_cs`` and the arbiters, by up to 0.96 ns. It is left to hold repair
-in the layout flow and does not fail the run.
+Every unit meets 64 MHz before placement. These margins hold no wire delay
+beyond the wire-load model and no clock skew. The hold slack before the
+clock tree is built is negative in every unit but ``hd_cs`` and the
+arbiters, by up to 1.01 ns. It is left to hold repair in the layout flow
+and does not fail the run.
 
 4.4 Whole encoder
 -----------------
 
 The inter-unit paths of the whole encoder, timed from the unit models as
-section 3.2 describes, meet the clock. The worst setup slack is 5.07 ns and
-no inter-unit path fails. The worst hold slack is -0.97 ns, from
-``u_cbsched/lanes_0_.fill_data[0]`` to ``g_lane_0_.u_lane/ctl.fill_data[0]``
-against a hold time of 1.01 ns inside the lane model, and is left to hold
-repair as above. The worst setup paths of each kind are listed below. A
-name is the unit pin that the path leaves or enters.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ns)
-   * - ``u_rate/alloc.fill_layer[1]``
-     - ``u_t2/alloc.fill_layer[1]``
-     - 5.07
-   * - ``g_lane_0_.u_lane/ctl.mq_active``
-     - ``u_ctrl/lane_mq_active[0]``
-     - 5.23
-   * - ``b_awready`` (port)
-     - ``u_cs/axi.awready``
-     - 6.10
-   * - ``u_cs/done.result[42]``
-     - ``pslverr`` (port)
-     - 6.20
-   * - ``u_cs/done.result[42]``
-     - ``u_ctrl/done_packet.result[42]``
-     - 6.32
-
-The paths of the other ``fill_layer`` bits, the other lanes and the other
-``b_awready`` endpoints follow with slacks up to 6.4 ns. Names with
-``g_lane_0_`` stand for ``g_lane[0]``, because the timing models rename
-interface and generate arrays that way.
+section 3.2 describes, meet the clock. The worst setup slack is +2.82 ns,
+from ``g_lane_0_.u_lane/ctl.mq_active`` to ``u_ctrl/lane_mq_active[0]``,
+and the other lanes' ``mq_active`` paths follow up to +4.97 ns. The
+``fill_layer`` paths from ``u_rate`` to ``u_t2`` come next at +5.10 ns. The
+worst hold slack is -0.97 ns and is left to hold repair as above. Names
+with ``g_lane_0_`` stand for ``g_lane[0]``, because the timing models
+rename interface and generate arrays that way.
 
 4.5 Budget failures
 -------------------
 
-``make synth`` fails three checks. The largest contributors are listed
-below.
+``make synth`` fails five checks, listed below. The lane, every macro
+budget and the macro total are met.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - Result
-     - Largest parts
-   * - Lane, at most 60,000 cells
-     - 71,426
-     - Three pass engines (31,374 cells), MQ coder (11,048), hull unit
-       (7,587), the rest of the bit-plane coder
+   * - ``hd_rate``, at most 90,000 cells
+     - 160,014
+   * - ``hd_rate``, at most 15,000 flops
+     - 21,337
+   * - ``hd_t2``, at most 90,000 cells
+     - 117,663
+   * - ``hd_t2``, at most 15,000 flops
+     - 16,947
    * - Default build, at most 1.3 million cells
-     - 1,909,016
-     - Sixteen lanes (1,142,816), ``hd_rate`` (216,045), ``hd_t2``
-       (186,427)
-   * - ``hd_rate`` macros, at most 8 mm²
-     - 9.12 mm²
-     - Block source (16 macros, 4.22 mm²), header coder (38 macros,
-       2.91 mm²), pass cache (8 macros, 1.12 mm²)
-
-The header coders (92,212 cells in ``hd_rate`` and 82,080 in ``hd_t2``),
-the rate stage's walk (44,584) and source (33,804) and the packet stage's
-precinct geometry (27,859) are the largest parts of the rate and packet
-stages.
+     - 1,495,405
 
 4.6 Macro area
 --------------
 
-The area column of section 4.2 holds standard cells and macros together.
-The macro area alone, from the memory table of the same run, is listed
-below by unit. Units without a row hold no macro.
+The macro area by unit, from the memory table of the same run, is listed
+below. Units without a row hold no macro.
 
 .. list-table::
    :header-rows: 1
@@ -583,19 +435,17 @@ below by unit. Units without a row hold no macro.
      - 23.26 (1.45 each)
      - 24 (1.5 each)
    * - ``hd_rate``
-     - 69
-     - 9.12
+     - 62
+     - 7.87
      - 8
    * - ``hd_t2``
-     - 66
-     - 4.50
+     - 71
+     - 4.94
      - 5
    * - Total
-     - 527
-     - 42.62
+     - 525
+     - 41.80
      - 45
-
-Only ``hd_rate`` misses its budget.
 
 5. Layout
 =========
@@ -708,7 +558,7 @@ commit 4c949ee. Section 5.4 gives the results.
    * - ``hd_lane``
      - 61,045
      - 589
-     - in detailed routing at the end of the run (lane before its reduction)
+     - stopped in detailed routing (lane before its reduction)
    * - ``hd_rate``
      - 176,243
      - 4,232
@@ -848,8 +698,9 @@ unloaded time.
      - Detailed routing was in its first pass, with about 28,700
        violations, at the end of the session.
    * - The lane
-     - Detailed routing of the lane before its reduction was in its first
-       pass, with about 25,800 violations, at the end of the session.
+     - Detailed routing of the lane before its reduction was stopped in its
+       first pass, with about 25,800 violations, when the reduced lane was
+       merged. The reduced lane was not laid out.
    * - ``hd_dwt``
      - In global routing at the end of the session.
    * - ``hd_ctrl``, ``hd_cbsched``

@@ -135,18 +135,19 @@ yet.
   from the pre-pass's mark buffer instead of from marking operations.
   Neither is built.
 * The area reductions of ``hd_rate`` and ``hd_t2`` to their cell and flop
-  budgets of 90,000 cells and 15,000 flops each. ``hd_t2`` is 160,299
-  cells and 28,268 flops (``make synth U=t2`` on commit d3fe06f), of which
-  the header coder takes 76,318 cells and 11,086 flops (its thirteen tree
-  levels 42,610 cells and 8,276 flops), the read-ahead 15,005 cells (its
-  queue of 16 steps 8,570) and the two port B readers 14,881.
-  ``hd_rate`` is 213,914 cells and 32,981 flops (section 3). Merging the
-  header coder's levels 4 to 12 into one memory a bank is not built. The
-  levels read and write back the nodes of different steps in the same
-  clock, so a merged memory needs an arbiter that stalls the coder and a
-  read register a level. In a band 17 blocks wide, for example, level 4
-  reads the node of the last block of row 31 in the clock in which level
-  5 reads the node of the first block of row 32.
+  budgets of 90,000 cells and 15,000 flops each, which ``make synth`` now
+  checks. ``hd_rate`` is 160,014 cells and 21,337 flops and ``hd_t2``
+  117,663 cells and 16,947 flops (``make synth`` on commit 00f50ec), after
+  the units were flattened for mapping and the header coder lost its trial
+  tag, kept narrower segment, Lblock and address fields, and moved the
+  packet stage's post-tree fields into a RAM ring. The read-ahead queue of
+  ``hd_t2`` is still a 2,192-bit flop array. Merging the header coder's
+  levels 4 to 12 into one memory a bank is not built. The levels read and
+  write back the nodes of different steps in the same clock, so a merged
+  memory needs an arbiter that stalls the coder and a read register a
+  level. In a band 17 blocks wide, for example, level 4 reads the node of
+  the last block of row 31 in the clock in which level 5 reads the node of
+  the first block of row 32.
 * Windows of a tile beyond the pass cache requested ahead. The reader asks
   for a block's window when the source starts that block, so each block
   with a window costs the read latency of port B. Only the rest of a window
@@ -160,9 +161,10 @@ yet.
   Global routing of ``hd_cs`` (overflow 195, then 714 with spread pins) and
   ``hd_quant`` (overflow 3,586 over a macro whose pins the macro placer
   could not align with the routing grid) ended with congestion.
-  ``hd_ingest`` and the lane (before its reduction) were still in the first
-  pass of detailed routing with about 28,700 and 25,800 violations, and
-  ``hd_dwt`` in global routing, at the end of the session. ``hd_ctrl`` and
+  ``hd_ingest`` was still in the first pass of detailed routing with about
+  28,700 violations, and ``hd_dwt`` in global routing, at the end of the
+  session. The lane before its reduction was stopped in detailed routing
+  with about 25,800 violations, and the reduced lane was not laid out. ``hd_ctrl`` and
   ``hd_cbsched`` have 22,235 and 9,672 ports, more than the perimeter of a
   die at 30% utilization holds, and ``hd_rate`` and ``hd_t2`` were stopped
   to leave the machine to the smaller units (Hoddesdon-J2K
@@ -416,33 +418,21 @@ yet.
   The lossless target tiles run at 0.839 cycles a sample with 64 x 64
   blocks and at 0.783 with 32 x 32 blocks on this revision
   (``perf_lossless`` and ``perf_cb32_lossless``, first item).
-* The lane synthesizes to 71,784 cells and 9,037 flops against a budget of
-  60,000 cells (``make synth U=lane`` on commit 3bfe6f4), with +3.130 ns of
-  setup slack at the slow corner. The pass engines (31,732 cells, their
-  sample windows 4,108 flops), the decoders, arbiter and summary scan
-  around them (13,112), the MQ pass-length entries (6,147) and the
-  writer's beat buffer (3,818) remain.
-* The default build is 1,909,016 cells against 1.3 million (``make synth``
-  on commit f8ab09b). Sixteen lanes hold 1,142,816 of them, and ``hd_rate``
-  (216,045 cells) and ``hd_t2`` (186,427) are dominated by their header
-  coders (92,212 and 82,080 cells), the rate stage's walk (44,584) and the
-  packet stage's precinct geometry (27,859) (Hoddesdon-J2K Implementation,
-  section 4.5). With the precinct geometry in a RAM table and the header
-  coder's narrower multiplies, ``hd_t2`` is 160,299 cells and ``hd_rate``
-  190,030 (``make synth U=t2`` and ``U=rate`` on commit d3fe06f).
-* Every unit meets 64 MHz at the slow corner before placement on commit
-  f8ab09b, ``hd_rate`` by the smallest margin (+0.621 ns), and so do the
+* The default build is 1,495,405 cells against 1.3 million (``make synth``
+  on commit 00f50ec for every unit and 44c3792 for the lane and the whole
+  encoder). Sixteen lanes hold 845,968 of them (52,873 a lane, within
+  its budget of 60,000), ``hd_rate`` 160,014, ``hd_t2`` 117,663,
+  ``hd_ctrl`` 82,848, ``hd_dwt`` 76,322, ``hd_cbsched`` 66,968 and
+  ``hd_quant`` 65,338 (Hoddesdon-J2K Implementation, section 4.2).
+* Every unit meets 64 MHz at the slow corner before placement (``make
+  synth`` on commit 00f50ec, the lane on 44c3792), the lane by +1.417 ns,
+  ``hd_rate`` by +1.168 ns and ``hd_t2`` by +1.544 ns, and so do the
   inter-unit paths of the whole encoder, timed from unit timing models
-  (+5.065 ns, ``make synth``, Hoddesdon-J2K Implementation, section 4). The
-  margins hold no placed wires. Hold slack before placement is negative in
-  every unit but ``hd_cs`` and the arbiters (down to -1.010 ns in ``hd_t2``
-  and ``hd_rate`` on commit d3fe06f) and is left to hold repair after
-  placement. Alone, ``hd_t2`` gives +0.531 ns on commit d3fe06f, and
-  ``hd_dwt`` +2.452 ns, ``hd_quant`` +2.468 ns and ``hd_ingest`` +8.649 ns
-  on commit f08e833. The rate, packet, front and coding stages
-  changed after that commit, so ``hd_rate``, ``hd_t2``, ``hd_ingest``,
-  ``hd_dwt``, ``hd_quant``, the lane, ``hd_cbsched`` and ``hd_ctrl`` must be
-  synthesized and the whole encoder timed again.
+  (+2.817 ns). These margins hold no placed wires. Hold slack before
+  placement is negative in every unit but ``hd_cs`` and the arbiters (down
+  to -1.010 ns) and is left to hold repair in the layout flow. Only the
+  four arbiters have been timed after routing (Hoddesdon-J2K
+  Implementation, section 5.4).
 * ``.ci/run`` from a clean clone on eight cores with an empty HOME took
   28.3 minutes and 148 CPU-minutes on commit 37e911e (``make ci`` prints
   each stage), with no other run on the machine: lint, elaboration and
@@ -728,27 +718,27 @@ fixed.
 5. Checks Not Run
 =================
 
-* On the revision that holds the latency-sized pass-table heads and the
-  layout walk beside the load: ``make perf``, ``make synth`` of ``hd_t2``
-  and the whole encoder (``hd_rate`` alone was synthesized on commit
-  d0e009d), ``make regress`` (of its lines only the new ``t2_rg_load_*``,
-  ``rate_bound_sweep_*`` and ``rate_front_load_every`` were run, and they
-  pass; ``grid_random_s3`` to ``s10`` were never run), ``make pnr`` and
-  ``make gate``. ``.ci/run`` passed on commit 37e911e from a clean clone on
-  eight cores with an empty HOME.
+* On this revision, which holds the lane reduction, the rate stage's
+  memory reshaping, the rate and packet stages' narrower fields and the
+  registered write arbiter: ``make perf`` (the arbiter's extra clock on
+  write responses and the lane changes may move the MQ busy and period
+  figures of section 3), ``make regress``, ``make gate``, and the layouts
+  of every unit but the AXI arbiters (section 2). The lane, ``hd_rate`` and
+  ``hd_t2`` changed after the netlists that the layout runs used. ``.ci/run``
+  was rehearsed on commit 44c3792 from a clean clone with an empty HOME
+  (CI_RESULT).
 
 * ``make regress`` was run on commit 05ab822 for the top-level, small and
   middle builds (78 of 81 default-build lines pass, every small-build line
   and four of five middle-build lines), and the t2 folder's regress list on
   commit 843cb9c (all 24 pass). The other unit folders' regress lists and
   the merged revision were not run.
-* ``make synth`` of the whole encoder after the stage changes merged
-  after commit f8ab09b.
 * ``make perf`` as one run. Its cases were run one by one, and
   ``perf_small_lossy`` was stopped after its first tile (section 3).
   ``perf_big64`` was not run.
 * ``make pnr`` and ``make gate`` as one run each. Their units and steps
-  were run one by one (Hoddesdon-J2K Implementation, sections 5.4 and 6.4).
+  were run one by one, several units side by side (Hoddesdon-J2K
+  Implementation, sections 5.4 and 6.4).
 * The ``top_mid`` folder with coverage.
 * Sixteen-lane proofs; the scheduler was proved with two and four lanes.
 * A cover of a termination that carries into a buffered 0xFF in the MQ

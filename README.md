@@ -72,10 +72,9 @@ jobs. The target is IHP SG13G2 at 64 MHz on one clock.
 - `make memories` lists every RAM by unit with the macros the wrappers
   choose and their area against the budget.
 - Not built yet: one walk a packet in the rate stage's sweeps, windows of
-  a tile beyond the pass cache requested ahead, the rate stage's memory
-  reduction to its budget, the cell and flop reductions of the rate and
-  packet stages, layouts of the units of more than 40,000 cells and the
-  gate-level top-level test.
+  a tile beyond the pass cache requested ahead, the cell and flop
+  reductions of the rate and packet stages to their budgets, clean layouts
+  of nine of the thirteen units and the gate-level top-level test.
   `doc/known_issues.rst` lists these and every failing test.
 
 ## Repository
@@ -109,8 +108,8 @@ builds) and calls it.
 | `make mutants` | applies each mutant of `dv/mutants.tsv` to a copy and runs its test, up to four at a time and never more than `JOBS` |
 | `make perf` | the target-tile figures (lossless with one layer, 9/7 with sixteen budgeted layers, 64x64 and 32x32 blocks), the same at the workload's top (11.5 to 12 pairs a sample), back-to-back 64x64 tiles, lossless and 9/7, a target-size ROI tile beyond the pass cache, and 1,024 x 1,024 tiles of 16x16 blocks (one component) and of 64x64 blocks (three components) (outside CI) |
 | `make regress` | the `regress.list` of every folder: longer top-level seed lists, top-level tests whose cases a CI test covers, the smoke cases and the middle build (outside CI) |
-| `make synth` | Yosys and OpenSTA per unit with sub-unit sizes and the memory table, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
-| `make pnr` | the units of at most 40,000 cells (the four AXI arbiters and `hd_ingest`) through the OpenROAD flow, one at a time, with `syn/pnr_report.py` printing routed nets, DRC count, setup and hold slack at the slow and fast corners and the area; `U=` runs one unit (outside CI). Units past 40,000 cells are not laid out |
+| `make synth` | Yosys and OpenSTA per unit (each unit flattened, `hd_dwt` with its hierarchy kept) with the memory table and the cell, flop and macro budgets, then the whole encoder timed from the unit netlists, at the slow corner; `make synth U=lane` runs one unit (outside CI) |
+| `make pnr` | every unit, each whole, through the OpenROAD flow, one at a time on every core, with `syn/pnr_report.py` printing routed nets, DRC count, setup and hold slack at the slow and fast corners and the area; the encoder is past 40,000 cells, so it is laid out unit by unit, and one lane layout stands for all sixteen; `U=` runs one unit (outside CI) |
 | `make gate` | the small build's gate-level netlist: reset from unknown values in Icarus, and one top-level test (outside CI; the test does not build in time yet) |
 | `make memories` | every RAM and FIFO of a build by unit with depth, width, the macros chosen and their area, against the macro budget, from an elaboration of a few seconds (`B=small` or `B=mid` for the other builds; outside CI) |
 | `make widths` | the fixed-point 9/7 and ICT constant widths against the 0.2 dB rule, by `scripts/dwt_width.py` (outside CI) |
@@ -171,13 +170,13 @@ there to its last codestream write response.
 | Budgeted tiles through the rate and packet stages against the model's thresholds, fill choices and packets, with each fill step 1 bound checked against an exact dry run | every `t2_*` test of the CI list passes | `make test` |
 | 9/7 reconstruction against the double-precision model on the encoder's indices (rule: within 0.2 dB) | `lossy_0` (16-bit ICT, steps a quarter LSB) misses by 0.191 dB (listed); the eight random tiles of `lossy_random` in CI and the forty of `lossy_random_40` are within the rule wherever judged (30 of 40 judged; the others reconstruct exactly in the double model), on commit f08e833; 39 of 40 random tiles of the `lossy_0` kind within it by `scripts/dwt_width.py --tiles 40`, missed | `make test`, `make regress` |
 | 9/7 and ICT constant widths against the 0.2 dB rule | Q29 lifting, Q24 ICT constants, 13 fraction bits in the words and a reciprocal of 2^36: the whole 0.2 dB at the finest steps over precisions 1 to 16, and 0.151 dB on the judged random tiles | `make widths` |
-| SRAM macro area, default build (budget 45 mm²) | 43.17 mm² in 531 macros on this revision | `make memories` |
-| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 1.45, 9.40, 4.78 and 3.70 mm² on this revision, `hd_rate` over budget | `make memories` |
-| Lane cells with the hierarchy kept, SRAM macros excluded (budget 60,000) | 71,426 on commit f8ab09b, over budget | `make synth` |
-| `hd_rate` and `hd_t2` cells and flops (budget 90,000 and 15,000 each) | `hd_rate` 203,064 and 29,187 on commit d0e009d, 202,268 and 28,743 on commit bbe81e5 (190,030 and 25,971 on commit d3fe06f, before the read-ahead), `hd_t2` 160,350 and 28,269 on commit 33ee00a (160,299 and 28,268 on commit d3fe06f); before their merge, `hd_t2` 159,282 and 28,199 with the full-grid widths (commit d41cb08), `hd_rate` 200,815 and 28,663 with them and 202,979 and 28,892 with the pass-table head reads (commit 1c61e7c); over budget, and the merged revision not synthesized | `make synth U=rate`, `U=t2` |
-| Default build cells, SRAM macros excluded (budget 1.3 million) | 1,909,016 (282,511 flops) on commit f8ab09b, over budget | `make synth` |
-| Worst setup slack at 64 MHz, slow corner, before placement | every unit and every inter-unit path met on commit f8ab09b, `hd_rate` by the smallest margin (+0.621 ns), +5.065 ns between units; since then `hd_rate` +0.458 ns on commit bbe81e5 and `hd_t2` +0.531 ns on commit 33ee00a (hold -1.010 ns in both before placement), `hd_dwt` +2.452 ns, `hd_quant` +2.468 ns and `hd_ingest` +8.649 ns on commit f08e833; `hd_cbsched` +3.746 ns, and `hd_rate` and `hd_t2` unchanged at +0.458 and +0.531 ns, on the branches of the full-grid widths and the head reads before their merge; `hd_rate` +0.458 ns (hold -1.010 ns) on commit d0e009d; the whole encoder was not synthesized again | `make synth` |
-| Layout at 64 MHz, slow and fast corners (every net routed, no DRC, no negative slack) | the read arbiters of ports A and B (1,846 nets, setup +5.604 and +7.726 ns, hold +0.211 and +0.180 ns) and the write arbiter of port A (3,205 nets, setup +6.921 and +8.288 ns, hold +0.135 and +0.097 ns) routed clean; the write arbiter of port B (18,582 detailed-route violations in its best of three attempts) and `hd_ingest` (router crash, then stopped) not routed; the units past 40,000 cells not laid out | `make pnr` |
+| SRAM macro area, default build (budget 45 mm²) | 41.80 mm² in 525 macros on this revision | `make memories` |
+| SRAM macro area a lane (budget 1.5 mm²), `hd_rate` (8), `hd_t2` (5), `hd_dwt` (4) | 1.45, 7.87, 4.94 and 3.70 mm² on this revision, each within its budget | `make memories` |
+| Lane cells, SRAM macros excluded (budget 60,000) | 52,873 (6,332 flops) on commit 44c3792, within budget | `make synth` |
+| `hd_rate` and `hd_t2` cells and flops (budget 90,000 and 15,000 each) | `hd_rate` 160,014 and 21,337, `hd_t2` 117,663 and 16,947 on commit 00f50ec, over budget | `make synth` |
+| Default build cells, SRAM macros excluded (budget 1.3 million) | 1,495,405 (206,446 flops), the lane on commit 44c3792 and the other units on 00f50ec, over budget | `make synth` |
+| Worst setup slack at 64 MHz, slow corner, before placement | every unit and every inter-unit path met, the lane by +1.417 ns, `hd_rate` by +1.168 ns and `hd_t2` by +1.544 ns, +2.817 ns between units (hold down to -1.010 ns before placement), the lane and the whole encoder on commit 44c3792, the other units on 00f50ec | `make synth` |
+| Layout at 64 MHz, slow and fast corners (every net routed, no DRC, no negative slack) | the four AXI arbiters routed clean (the write arbiter of port B with 18,340 nets, setup +3.411 and +7.850 ns, hold +0.149 and +0.068 ns, on commit 4c949ee); `hd_cs` and `hd_quant` failed in global routing with congestion, `hd_ingest` and `hd_dwt` did not finish in the session, the lane, `hd_ctrl`, `hd_cbsched`, `hd_rate` and `hd_t2` were not laid out; `make pnr` fails | `make pnr` |
 | Gate level, small build | reset from unknown values in Icarus leaves every control output known; the top-level test on the netlist has not run | `make gate` |
 | Scheduler ownership rule | proved by k-induction with two lanes; three properties bounded to 22 clocks | `make formal` |
 | MQ interval register invariant and stuffing rule | proved by k-induction (depth 2) in 87 s on commit 953c9b3 | `make formal-mq` |
